@@ -1,0 +1,380 @@
+Numerics
+========
+
+Teesdale-MIMO computes every LLR with integer arithmetic whose widths, roundings and
+saturations are fixed here. The RTL and the bit-true model both implement this document,
+so a result that differs in one bit is a defect in one of them, and this document decides
+which. The algebra follows the reference thesis on lattice-reduction-aided MIMO detection
+(sections 2.4, 3.5, 4.4, 5.4 and 6.3). The widths named here are the constants of
+``tdm_pkg``.
+
+Conventions
+-----------
+
+All values are two's complement integers with an implied binary point. A format is
+written ``sW.F`` (signed, W bits, F fraction bits) or ``uW.F`` (unsigned). A complex value
+holds two such parts.
+
+The following operators are used throughout. Nothing else rounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operator
+     - definition
+   * - ``rnd(x, k)``
+     - ``floor((x + 2^(k-1)) / 2^k)`` for ``k >= 1``, ``x`` for ``k = 0`` and
+       ``x * 2^(-k)`` for ``k < 0``. Ties round up (toward plus infinity).
+   * - ``fl(x, k)``
+     - ``floor(x / 2^k)``, an arithmetic shift right.
+   * - ``sat(x, W)``
+     - ``x`` clamped to ``[-2^(W-1), 2^(W-1) - 1]``.
+   * - ``usat(x, W)``
+     - ``x`` clamped to ``[0, 2^W - 1]``.
+   * - ``cmul(a, b)``
+     - exact complex product, ``(a.re*b.re - a.im*b.im) + j(a.re*b.im + a.im*b.re)``.
+   * - ``cmulc(a, b)``
+     - exact product with the first operand conjugated, ``conj(a) * b``.
+
+Sums are exact unless a step names a saturation. A saturation applied to a complex value
+applies to each part on its own. An intermediate wider than its stated format never
+appears in a result, so the RTL may use any width that gives the same integers.
+
+Formats at the unit boundaries
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - format
+     - notes
+   * - channel ``H[a][l]``, received ``y[a]``
+     - s16.12 per part
+     - as received on the streams
+   * - noise variance ``nvar``
+     - u16
+     - ``sigma^2 = nvar * 2^-18``, in the units of ``|y|^2``
+   * - scaled matrix ``A`` inside tdm_qr
+     - s18.14 per part
+     -
+   * - ``R``, ``R_red``, ``s``, ``s_red``, ``y0``, ``y_red``
+     - s18.12 per part
+     - ``VAL_W``, ``VAL_FRAC``
+   * - ``Qh`` (``Q1^H``), ``Qh_red``
+     - s18.16 per part
+     - ``QH_W``, ``QH_FRAC``
+   * - ``T`` entries
+     - s8 per part
+     - Gaussian integers
+   * - reduced-domain symbols ``v``
+     - s10 per real level
+     - ``SYM_W``
+   * - path and exact metrics
+     - u32.20
+     - ``MET_W``, ``MET_FRAC``; exact metrics in tdm_llr are wider and signed
+   * - reciprocal (``tdm_rcp_t``)
+     - ``mant`` u16, ``shift`` s7
+     - value ``mant * 2^-(15 + shift)``
+   * - regularization constant ``reg``
+     - u16.20
+     - one per sorted position
+   * - LLR gain (``tdm_gain_t``)
+     - ``mant`` u23, ``shift`` u6
+     - LLR magnitude ``rnd(diff * mant, shift)``
+   * - descriptor ``C``
+     - u8.4
+     - ``C = c / 16``
+   * - descriptor LLR scale
+     - u8.4
+     - scale 1.0 is 16
+   * - LLR
+     - s8
+     - magnitude at most the LLR clip register (127 after reset)
+
+Modulation constants
+--------------------
+
+Layer ``l`` carries ``x_l = c_l * s_l`` with ``s_l`` on the odd-integer grid. The lattice
+variable is ``u_l = (s_l - (1+j)) / 2``, whose real and imaginary parts lie in
+``[-K/2, K/2 - 1]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - modulation
+     - code
+     - PAM size K
+     - bits per layer
+     - ``c`` (u16.16)
+     - ``c^2`` (u16.16)
+   * - QPSK
+     - 0
+     - 2
+     - 2
+     - 46341
+     - 32768
+   * - 16QAM
+     - 1
+     - 4
+     - 4
+     - 20724
+     - 6554
+   * - 64QAM
+     - 2
+     - 8
+     - 6
+     - 10112
+     - 1560
+   * - 256QAM
+     - 3
+     - 16
+     - 8
+     - 5026
+     - 386
+
+Bit mapping follows TS 38.211 section 5.1. For a layer with ``Qm`` bits ``b0 .. b(Qm-1)``,
+the even bits ``b0, b2, ...`` set the real part and the odd bits ``b1, b3, ...`` the
+imaginary part. With ``g(b) = 1 - 2b`` and the bits of one part called ``c0, c1, c2, c3``
+in order, the part is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - modulation
+     - real or imaginary part of ``s``
+   * - QPSK
+     - ``g(c0)``
+   * - 16QAM
+     - ``g(c0) * (2 - g(c1))``
+   * - 64QAM
+     - ``g(c0) * (4 - g(c1) * (2 - g(c2)))``
+   * - 256QAM
+     - ``g(c0) * (8 - g(c1) * (4 - g(c2) * (2 - g(c3))))``
+
+Reciprocal square root
+----------------------
+
+``rsqrt(x)`` takes an unsigned integer ``1 <= x < 2^48`` and returns ``(mant, k)`` with
+``x^-1/2`` close to ``mant * 2^-(15 + k)``. The same function serves tdm_qr, tdm_lll and
+the gain.
+
+1. Let ``p`` be the bit position of the leading one of ``x`` and ``k = fl(p, 1)``.
+2. Normalize: ``xn = fl(x, 2k - 14)`` if ``2k >= 14``, else ``xn = x * 2^(14 - 2k)``.
+   ``xn`` is u16.14 in ``[1, 4)``.
+3. Look up ``y = ROM[fl(xn, 10) - 16]`` from the table below.
+4. Run two Newton steps. Each step computes, in order, ``t = rnd(y*y, 15)``,
+   ``w = rnd(xn*t, 14)``, ``d = 3*2^15 - w``, ``y = rnd(y*d, 16)`` and finally clamps
+   ``y`` to ``[2^14, 2^15]``.
+5. Return ``mant = y`` and ``k``.
+
+The table holds ``floor(2^15 / sqrt((2i + 1) / 32) + 0.5)`` for ``i = 16 .. 63``, which is
+the following 48 values in order:
+
+32268, 31332, 30474, 29682, 28949, 28268, 27632, 27038, 26481, 25956, 25462, 24994,
+24552, 24132, 23733, 23354, 22992, 22646, 22315, 21999, 21695, 21404, 21124, 20855,
+20596, 20346, 20106, 19873, 19649, 19431, 19221, 19018, 18821, 18630, 18444, 18264,
+18090, 17920, 17755, 17594, 17438, 17285, 17137, 16992, 16851, 16714, 16579, 16448.
+
+The relative error is below ``1e-4`` over the whole input range. Every multiply of the
+function has its own register stage in the RTL.
+
+QR decomposition (tdm_qr)
+-------------------------
+
+tdm_qr works on one PRB with ``L`` layers. Columns are kept in their original layer order,
+and ``perm[k]`` records the original layer placed at sorted position ``k``.
+
+Extended matrix
+~~~~~~~~~~~~~~~
+
+1. For every antenna row ``a < 8`` and layer ``l < L``:
+   ``A[a][l] = sat(rnd(H[a][l] * c_l, 14), 18)`` per part.
+2. Noise amplitude: if ``nvar = 0`` then ``sig = 0``. Otherwise ``(m, k) = rsqrt(nvar)``
+   and ``sig = rnd(nvar * m, 10 + k)``, which is ``sigma`` in u.14.
+3. For ``i < L``: ``A[8+i][i] = sat(rnd(sig * c_i, 16), 18) + j0``, and every other entry
+   of rows ``8 .. 8+L-1`` is zero.
+
+Sorted modified Gram-Schmidt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every column ``l`` has a norm ``n_l``, the exact sum over all ``8 + L`` rows of
+``re^2 + im^2`` (u40.28). Norms are recomputed from the updated columns before each pick.
+
+For ``k = 0 .. L-1``:
+
+1. Pick the remaining column with the smallest norm. Ties go to the lowest original
+   index. Set ``perm[k]`` to it and call it ``p``.
+2. Floor the pivot. ``NFLOOR = 2^18`` (a diagonal of ``2^-5``). If ``n_p < NFLOOR`` the
+   PRB is flagged rank deficient and ``n = NFLOOR``, otherwise ``n = n_p``.
+3. ``(m, e) = rsqrt(n)`` and ``xn`` is the normalized input of that call.
+   The diagonal is ``R[k][k] = sat(rnd(xn * m, 31 - e), 18) + j0`` and its reciprocal is
+   ``rcp[k] = {mant = m, shift = e - 14}``.
+4. The unit column is ``q[row] = sat(rnd(A[row][p] * m, e - 1), 18)`` per part, s18.16.
+5. For every remaining column ``c`` (not yet picked), in any order:
+   ``r = sat(rnd(sum over rows of cmulc(q[row], A[row][c]), 18), 18)`` is stored as
+   ``R[k][pos(c)]``, where ``pos(c)`` is the sorted position that ``c`` will get. Then
+   every row is updated as ``A[row][c] = sat(A[row][c] - rnd(cmul(q[row], r), 14), 18)``
+   per part.
+6. ``Qh[k][a] = conj(q[a])`` for ``a < 8``.
+
+Entries of ``R`` below the diagonal, and all rows, columns and entries at or above ``L``,
+are zero. Their ``rcp`` is ``{0, 0}``.
+
+Derived constants
+~~~~~~~~~~~~~~~~~
+
+1. Shift vector, exact sums then saturated: ``s[k] = sat(sum over k2 >= k of
+   (R[k][k2].re - R[k][k2].im), 18) + j sat(sum over k2 >= k of
+   (R[k][k2].re + R[k][k2].im), 18)``. This is ``R * (1+j)1``.
+2. Regularization: ``reg[k] = rnd(nvar * csq_perm[k], 16)``, where ``csq`` is the
+   ``c^2`` column of the modulation table. It is ``sigma^2 c^2 / 4`` in metric units.
+3. Gain: ``(m, e) = rsqrt(max(nvar, 1))``, ``gsq = rnd(m*m, 15)``,
+   ``gain.mant = gsq * llr_scale`` and ``gain.shift = 19 + 2e``.
+
+A PRB erased on input (channel parity or framing) skips the arithmetic. Its state is all
+zero apart from the header, and its flags carry the erasure.
+
+Complex LLL (tdm_lll)
+---------------------
+
+With LLL disabled in the descriptor, ``R_red = R``, ``Qh_red = Qh``, ``s_red = s``,
+``rcp_red = rcp`` and ``T = I``.
+
+With LLL enabled, tdm_lll runs the effective variant of the complex LLL of the reference
+thesis (section 3.5, Table 3.3) on ``R``. It applies every column operation to ``R_red``
+and ``T`` and every row rotation to ``R_red``, ``Qh_red`` and ``s_red``, so that
+``R_red = G R T`` with ``G`` unitary and ``Qh_red = G Qh``, ``s_red = G s``. The steps
+and their fixed-point rules are listed in the subsection below.
+
+.. _lll-steps:
+
+LLL steps
+~~~~~~~~~
+
+*This subsection is completed by the tdm_lll design before its RTL.* It fixes the
+loop order, the size-reduction rounding of ``mu`` (each part to the nearest integer,
+ties up), the Lovasz test ``100 * (|R[p-1][p]|^2 + R[p][p]^2) < delta * R[p-1][p-1]^2``
+as an exact integer compare, the Givens rotation of the architecture with its
+reciprocals, the swap cap, the ``T`` overflow rule (a part outside s8), the final full
+size reduction and every intermediate width.
+
+Front end (tdm_search)
+----------------------
+
+For every RE that is not erased, with ``y`` the received vector and ``j < L``:
+
+1. ``P[j] = sum over a < 8 of cmul(Qh[j][a], y[a])`` (exact, .28).
+2. ``y0[j] = sat(rnd(P[j] - s[j] * 2^16, 17), 18)`` per part, s18.12.
+3. ``Pr[j] = sum over a < 8 of cmul(Qh_red[j][a], y[a])`` and
+   ``y_red[j] = sat(rnd(Pr[j] - s_red[j] * 2^16, 17), 18)`` per part.
+
+Real level ``2j`` is the real part of sorted component ``j`` and level ``2j+1`` its
+imaginary part. Components at or above ``L`` are zero. Erased REs carry zeros.
+
+The front end also sets the effective expansion constant of every RE, ``c_eff = c`` for
+an RE that is not tightened and ``c_eff = fl(c, tight_shift)`` for a tightened one.
+
+Search stage
+------------
+
+The stage of real level ``i`` (``0 <= i < 2L``) serves layer position ``j = fl(i, 1)``.
+Stages at or above ``2L`` pass tokens unchanged. The search starts at level ``2L - 1``
+and ends at level 0.
+
+Real row
+~~~~~~~~
+
+The real-valued row of level ``i`` has, for every level ``k > i`` with ``j2 = fl(k, 1)``
+and ``z = R_red[j][j2]``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - level ``i``
+     - ``k`` even
+     - ``k`` odd
+   * - even (real part)
+     - ``z.re``
+     - ``-z.im``
+   * - odd (imaginary part)
+     - ``z.im``
+     - ``z.re``
+
+The diagonal is ``r = R_red[j][j].re`` and its reciprocal ``rcp_red[j]``. The negation is
+exact, so ``-z.im`` never saturates.
+
+Survivors
+~~~~~~~~~
+
+Each stage receives up to ``M`` survivors sorted by their key, each with a path metric
+``pm`` and the symbols ``x[k]`` of the levels above ``i``. The stage at ``i = 2L-1`` gets
+one root survivor with ``pm = 0`` and no symbols.
+
+Centre and children
+~~~~~~~~~~~~~~~~~~~
+
+For every survivor ``l``:
+
+1. Interference-cancelled value, exact then saturated:
+   ``b = sat(y_red[i] - sum over k > i of row[k] * x[k], 20)``, s20.12.
+2. Centre: ``cen = sat(rnd(b * rcp.mant, 19 + rcp.shift), 18)``, s18.8.
+3. Nearest integer ``x0 = fl(cen + 2^7, 8)``, ties up. Direction ``dir = +1`` if
+   ``cen - x0 * 2^8 >= 0``, else ``-1``.
+4. Child rank ``t`` has the symbol ``x0`` for ``t = 0``, ``x0 + dir * (t+1)/2`` for odd
+   ``t`` and ``x0 - dir * t/2`` for even ``t > 0``, saturated to s10. This is
+   Schnorr-Euchner order. A centre at exactly ``.5`` picks the upper integer first.
+5. Partial distance: ``e = sat(b - r * x, 20)``, ``ped = fl(e*e, 4)`` and the child's
+   metric is ``usat(pm + ped, 32)``.
+
+Child count
+~~~~~~~~~~~
+
+``P = min(8, K_max)``, with ``K_max`` the largest PAM size among the job's ``L`` layers.
+The root has ``M`` children. Every other survivor ``l`` has ``P`` children when adaptive
+expansion is off. When it is on, the survivor gets ``P - x`` children, where ``x`` counts
+the ``k`` in ``1 .. P-1`` for which ``16 * 2L * pm_l > k * (i + 2) * c_eff * pm_0``, with
+``pm_0`` the metric of the best survivor. This is the rule of the reference thesis,
+section 4.4.1, with ``a(i) = (i+2) / (2L) * C`` multiplied out so that no divide is left.
+
+Enumeration and selection
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The candidates of one RE are numbered in this order: for child rank ``t = 0, 1, ...``, for
+survivor ``l = 0 .. S-1``, the pair ``(l, t)`` if ``t`` is below the child count of
+``l``. The position ``q`` in this sequence is the candidate's enumeration index. The
+enumerator evaluates 8 consecutive positions a cycle. The watchdog allows at most
+``W = max(1, watchdog_limit)`` such batches an RE. Candidates past position ``8W - 1``
+are never evaluated and the RE is flagged (watchdog). Position 0, the best survivor's
+first child, is always evaluated.
+
+The stage keeps the ``min(M, evaluated)`` candidates with the smallest key
+``{metric, q}``, compared as one unsigned number with the metric in the upper bits. They
+leave in ascending key order. Each inherits its parent's symbols and adds ``x`` at level
+``i``.
+
+tdm_llr
+-------
+
+For every RE that is not erased, the final list holds ``S`` candidates ``v`` in key order.
+Candidate ``n``'s sorted component ``j`` is ``v[j] = x[2j] + j x[2j+1]``.
+
+1. Back-mapping: ``u[j] = sum over k < L of cmul(T[j][k], v[k])`` (exact).
+2. Clipping: with ``K`` the PAM size of layer ``perm[j]``, each part of ``u[j]`` is
+   clamped to ``[-K/2, K/2 - 1]``. Every clamped part adds one to the RE's clip count,
+   over all candidates of the list. The RE is flagged clipped when the count is not zero.
+3. ``s[j] = 2 u[j] + (1+j)``.
+4. Exact metric: ``e[j] = y0[j] - sum over k >= j of cmul(R[j][k], u[k])``, with both
+   parts then saturated to 20 bits. ``d = sum over j < L of (fl(e.re^2, 4) +
+   fl(e.im^2, 4)) - sum over j < L of reg[j] * |s[j]|^2`` (exact, signed).
+5. The best candidate has the smallest ``{d, n}``.
+6. Bits: sorted position ``j`` holds layer ``perm[j]``. Its bits are read from ``s[j]``
+   with the mapping of the modulation table.
+7. LLR of each bit: ``beta`` is the best candidate's bit. ``d_other`` is the smallest
+   ``d`` over the candidates whose bit differs. If there is none, the magnitude is the LLR
+   clip. Otherwise ``diff = d_other - d_best`` and the magnitude is
+   ``min(clip, max(1, rnd(diff * gain.mant, gain.shift)))``. The LLR is plus the
+   magnitude for ``beta = 0`` and minus it for ``beta = 1``.
+
+LLR bytes are ordered by original layer and, within a layer, by bit. An erased RE has
+the same byte count and every byte zero.
