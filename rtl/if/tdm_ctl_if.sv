@@ -5,10 +5,12 @@ interface tdm_ctl_if;
 
   tdm_cfg_t cfg;
   logic abort;
-  logic inject;
+  logic [1:0] inject;
+  logic [JOB_QUEUE_DEPTH-1:0] ended;
   logic [JOB_QUEUE_DEPTH-1:0] queue_valid;
   logic [JOB_QUEUE_DEPTH-1:0][TAG_W-1:0] queue_tag;
   tdm_event_t event_hit;
+  logic [TAG_W+PRB_W-1:0] event_info;
   logic busy;
   logic prb_done;
 
@@ -16,9 +18,11 @@ interface tdm_ctl_if;
     output cfg,
     output abort,
     output inject,
+    output ended,
     output queue_valid,
     output queue_tag,
     input event_hit,
+    input event_info,
     input busy,
     input prb_done
   );
@@ -27,9 +31,11 @@ interface tdm_ctl_if;
     input cfg,
     input abort,
     input inject,
+    input ended,
     input queue_valid,
     input queue_tag,
     output event_hit,
+    output event_info,
     output busy,
     output prb_done
   );

@@ -34,6 +34,7 @@ package tdm_pkg;
 
   // Field widths
   localparam int unsigned TAG_W = 8;
+  localparam int unsigned SEQ_W = 4;
   localparam int unsigned PRB_W = 9;
   localparam int unsigned LAYER_W = 4;
   localparam int unsigned MOD_W = 2;
@@ -178,6 +179,7 @@ package tdm_pkg;
 
   // Job parameters, travelling with every PRB and RE
   typedef struct packed {
+    logic [SEQ_W-1:0] seq;
     logic [TAG_W-1:0] tag;
     logic [PRB_W-1:0] first_prb;
     logic [PRB_W-1:0] prb_count;
@@ -222,7 +224,6 @@ package tdm_pkg;
     logic last_of_job;
     logic erased;
     logic no_state;
-    logic aborted;
     logic marker;
     tdm_c16_t [NUM_ANT-1:0] y;
   } tdm_re_t;
@@ -253,7 +254,6 @@ package tdm_pkg;
     logic first_of_job;
     logic last_of_job;
     logic erased;
-    logic aborted;
     logic marker;
     logic tightened;
     logic watchdog;
