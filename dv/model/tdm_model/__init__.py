@@ -1,0 +1,4 @@
+# Teesdale-MIMO reference model
+from .fixed import rnd, fl, sat, usat, cmul, cmulc, rsqrt, rsqrt_full, RSQRT_ROM
+from .constellation import (NAMES, PAM_SIZE, BITS, SCALE_Q16, SCALE_SQ_Q16, map_bits,
+                            demap_symbols, modulate, code_of)
