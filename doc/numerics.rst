@@ -282,6 +282,10 @@ The stage of real level ``i`` (``0 <= i < 2L``) serves layer position ``j = fl(i
 Stages at or above ``2L`` pass tokens unchanged. The search starts at level ``2L - 1``
 and ends at level 0.
 
+Erased and marker tokens pass every stage unchanged. A token whose bank was loaded as
+erased leaves the stage with ``erased`` set and every other field unchanged, and the
+stages below it pass it on as an erased token.
+
 Real row
 ~~~~~~~~
 
@@ -308,8 +312,9 @@ Survivors
 ~~~~~~~~~
 
 Each stage receives up to ``M`` survivors sorted by their key, each with a path metric
-``pm`` and the symbols ``x[k]`` of the levels above ``i``. The stage at ``i = 2L-1`` gets
-one root survivor with ``pm = 0`` and no symbols.
+``pm`` and the symbols ``x[k]`` of the levels above ``i``. The stage at ``i = 2L-1`` ignores the count, metrics and symbols of
+the token it receives and starts from one root survivor with ``pm = 0`` and every symbol
+zero.
 
 Centre and children
 ~~~~~~~~~~~~~~~~~~~
@@ -331,8 +336,9 @@ Child count
 ~~~~~~~~~~~
 
 ``P = min(8, K_max)``, with ``K_max`` the largest PAM size among the job's ``L`` layers.
-The root has ``M`` children. Every other survivor ``l`` has ``P`` children when adaptive
-expansion is off. When it is on, the survivor gets ``P - x`` children, where ``x`` counts
+The root has ``M`` children. In the stages below the top used level, every survivor
+``l``, the best one included, has ``P`` children when adaptive expansion is off. When it
+is on, the survivor gets ``P - x`` children, where ``x`` counts
 the ``k`` in ``1 .. P-1`` for which ``16 * 2L * pm_l > k * (i + 2) * c_eff * pm_0``, with
 ``pm_0`` the metric of the best survivor. This is the rule of the reference thesis,
 section 4.4.1, with ``a(i) = (i+2) / (2L) * C`` multiplied out so that no divide is left.
@@ -352,6 +358,12 @@ The stage keeps the ``min(M, evaluated)`` candidates with the smallest key
 ``{metric, q}``, compared as one unsigned number with the metric in the upper bits. They
 leave in ascending key order. Each inherits its parent's symbols and adds ``x`` at level
 ``i``.
+
+The token that leaves the stage carries ``count = min(M, evaluated)`` and the kept
+candidates in entries ``0 .. count-1`` of ``metric`` and ``sym``. Entries at or above
+``count`` are zero, and so are the symbols of the levels below ``i``. The ``watchdog``
+flag is set when the stage cut the RE and is kept once set. Every other field of the
+token, ``yred`` included, leaves unchanged.
 
 tdm_llr
 -------
