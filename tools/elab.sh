@@ -8,6 +8,7 @@ while [[ $# -gt 0 ]]; do
   case "$1" in
     --top) top="$2"; shift 2 ;;
     --define) options+=(-D "$2"); shift 2 ;;
+    --param) options+=(-G "$2"); shift 2 ;;
     # Macro models are read first and not judged
     --models) options+=(--ours "$2"); shift 2 ;;
     --) shift; break ;;
