@@ -1,0 +1,117 @@
+# Teesdale-MIMO build
+
+include tools/tools.mk
+
+UNITS := ctl ingest qr lll state_buf search llr out
+UNIT_TOPS := $(addprefix tdm_,$(UNITS)) tdm_top
+PRIMITIVE_TOPS := tdm_fifo tdm_elastic tdm_ram_sp
+
+# Set to 1 once every unit exists, so that a missing unit fails lint and elab
+REQUIRE_ALL ?= 0
+
+JOBS ?= $(shell nproc)
+TESTS ?= *
+BUILD := build
+
+# File lists
+BASE_FILES := $(shell grep -E '^rtl/(pkg|if)/' rtl/tdm_top.f)
+COMMON_FILES := -f rtl/common/common.f
+COMMON_CHECKERS := -f rtl/checkers/tdm_common_checkers.f
+MACRO_MODELS := rtl/common/tdm_fakeram_models.sv
+MACRO_DEFINE := TDM_RAM_MACROS
+VERILATOR_WAIVERS := rtl/lint/tdm_waivers.vlt
+SLANG_WAIVERS := -f rtl/lint/tdm_slang.f
+
+# A unit is present once its file list names a source
+unit_present = $(if $(shell grep -lvE '^\s*(//.*)?$$' rtl/$(1)/tdm_$(1).f 2>/dev/null),1)
+PRESENT_UNITS := $(foreach unit,$(UNITS),$(if $(call unit_present,$(unit)),$(unit)))
+MISSING_UNITS := $(filter-out $(PRESENT_UNITS),$(UNITS))
+TOP_PRESENT := $(if $(MISSING_UNITS),,$(wildcard rtl/top/tdm_top.sv))
+
+LINT_TOPS := $(PRIMITIVE_TOPS) $(addprefix tdm_,$(PRESENT_UNITS)) $(if $(TOP_PRESENT),tdm_top)
+SKIPPED_TOPS := $(filter-out $(LINT_TOPS),$(UNIT_TOPS))
+
+# Shipped, checker and macro-mapped builds of every top
+shipped_files = $(if $(filter tdm_top,$(1)),-f rtl/tdm_top.f,$(if $(filter $(PRIMITIVE_TOPS),$(1)),$(COMMON_FILES),$(BASE_FILES) $(COMMON_FILES) -f rtl/$(1:tdm_%=%)/$(1).f))
+sim_files = $(if $(filter tdm_top,$(1)),-f rtl/tdm_sim.f,$(call shipped_files,$(1)) $(COMMON_CHECKERS) $(if $(filter $(PRIMITIVE_TOPS),$(1)),,-f rtl/checkers/$(1)_checkers.f))
+
+# The RAM wrapper is also checked at a size that tiles macros in both directions
+LINT_PARAMS_tdm_ram_sp_macros := -GDEPTH=600 -GWIDTH=70 -GMACRO_DEPTH=256 -GMACRO_WIDTH=64
+ELAB_PARAMS_tdm_ram_sp_macros := $(patsubst -G%,--param %,$(LINT_PARAMS_tdm_ram_sp_macros))
+
+.PHONY: all ci lint lint-run test elab elab-run tools clean check-units
+
+all: ci
+
+# Lint, elab and test, all three run even when one fails
+ci:
+	@status=0; \
+	$(MAKE) --no-print-directory lint || status=1; \
+	$(MAKE) --no-print-directory elab || status=1; \
+	$(MAKE) --no-print-directory test || status=1; \
+	exit $$status
+
+check-units:
+ifneq ($(SKIPPED_TOPS),)
+ifeq ($(REQUIRE_ALL),1)
+	@echo "missing: $(SKIPPED_TOPS)"; exit 1
+else
+	@echo "not built yet, skipped: $(SKIPPED_TOPS)"
+endif
+endif
+
+tools:
+	@$(TOOL_VERSIONS)
+
+# Lint
+LINT_JOBS := $(foreach top,$(LINT_TOPS),$(foreach build,shipped sim macros,lint-$(top)-$(build)))
+
+lint: check-units
+	@echo "lint: $(LINT_TOPS)"
+	@$(MAKE) --no-print-directory -j$(JOBS) -O lint-run
+	@echo "lint: clean"
+
+lint-run: $(LINT_JOBS)
+
+define lint_rule
+lint-$(1)-$(2):
+	@mkdir -p $(BUILD)/lint
+	@echo "lint: $(1) $(2) build"
+	@$$(VERILATOR_LINT) $(VERILATOR_WAIVERS) $(3) --top-module $(1) $(4) > $(BUILD)/lint/$(1)-$(2).verilator.log 2>&1 \
+	  || { cat $(BUILD)/lint/$(1)-$(2).verilator.log; echo "lint: Verilator refused $(1) $(2) build"; exit 1; }
+	@$$(SLANG_LINT) $(SLANG_WAIVERS) $(3) --top $(1) $(4) > $(BUILD)/lint/$(1)-$(2).slang.log 2>&1 \
+	  || { cat $(BUILD)/lint/$(1)-$(2).slang.log; echo "lint: slang refused $(1) $(2) build"; exit 1; }
+endef
+$(foreach top,$(LINT_TOPS),$(eval $(call lint_rule,$(top),shipped,$(call shipped_files,$(top)),)))
+$(foreach top,$(LINT_TOPS),$(eval $(call lint_rule,$(top),sim,$(call sim_files,$(top)),)))
+$(foreach top,$(LINT_TOPS),$(eval $(call lint_rule,$(top),macros,-D$(MACRO_DEFINE) $(MACRO_MODELS) $(call shipped_files,$(top)),$(LINT_PARAMS_$(top)_macros))))
+
+# Synthesis lint of the shipped and the macro-mapped build
+ELAB_TOPS := $(LINT_TOPS)
+ELAB_JOBS := $(foreach top,$(ELAB_TOPS),elab-$(top)-shipped elab-$(top)-macros)
+
+elab: check-units
+	@echo "elab: $(or $(ELAB_TOPS),nothing to check)"
+	@$(MAKE) --no-print-directory -j$(JOBS) -O elab-run
+
+elab-run: $(ELAB_JOBS)
+
+define elab_rule
+elab-$(1)-$(2):
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: $(1) $(2) build"
+	@$$(ELAB) --top $(1) $(3) $$(ELAB_PARAMS_$(1)_$(2)) -- $(4) > $(BUILD)/elab/$(1)-$(2).log 2>&1 \
+	  || { cat $(BUILD)/elab/$(1)-$(2).log; exit 1; }
+endef
+$(foreach top,$(ELAB_TOPS),$(eval $(call elab_rule,$(top),shipped,,$(call shipped_files,$(top)))))
+$(foreach top,$(ELAB_TOPS),$(eval $(call elab_rule,$(top),macros,--define $(MACRO_DEFINE) --models $(MACRO_MODELS),$(call shipped_files,$(top)))))
+
+# Tests from every dv/**/tests.toml
+test:
+	@python3 dv/run_tests.py --sim "$(SIM)" --jobs $(JOBS) --build $(BUILD)/test --tests "$(TESTS)"
+
+test-list:
+	@python3 dv/run_tests.py --sim "$(SIM)" --list --tests "$(TESTS)"
+
+clean:
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test

@@ -1,0 +1,138 @@
+Building and testing
+====================
+
+The Makefile at the repository root runs every check. Run make from the root, because the file lists hold
+paths relative to it. ``tools/README.rst`` lists the tool versions and the tool behind each step.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - What it does
+   * - ``make lint``
+     - Lints every top that exists with Verilator (``-Wall``) and slang, in three builds: shipped, with the
+       bound checkers, and with the RAM macros mapped. Any warning fails.
+   * - ``make elab``
+     - Reads the shipped and the macro-mapped build of every top into synthesis under the chip rules. A
+       latch, a combinational loop, an undriven or multiply driven net, or any warning fails.
+   * - ``make test``
+     - Runs every registered test in parallel with assertions on and prints a summary line.
+   * - ``make ci``
+     - Runs lint, elab and test. All three run even when one fails, and the target fails if any did.
+       Continuous integration runs ``.ci/run``, which installs the Python packages and calls this target.
+   * - ``make test-list``
+     - Lists the registered tests.
+   * - ``make tools``
+     - Prints the version of every tool.
+   * - ``make clean``
+     - Removes the lint, elab and test results.
+
+These variables change a run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 62
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``JOBS``
+     - the core count
+     - parallel lint, elab and test jobs
+   * - ``TESTS``
+     - ``*``
+     - comma-separated name patterns of the tests to run, for example ``make test TESTS='qr_*'``
+   * - ``REQUIRE_ALL``
+     - ``0``
+     - with ``1``, a unit or top that does not exist yet fails lint and elab instead of being skipped
+
+File lists
+----------
+
+``rtl/tdm_top.f`` is the shipped build. It names the package and the interfaces, then includes
+``rtl/common/common.f``, one list per unit (``rtl/<unit>/tdm_<unit>.f``) and finally the top.
+``rtl/tdm_sim.f`` adds the checkers, which are bound with ``bind``: ``rtl/checkers/tdm_common_checkers.f``
+for the primitives and one list per unit (``rtl/checkers/tdm_<unit>_checkers.f``). Each list holds one
+path or ``-f`` line per line, in compile order.
+
+A unit is linted and elaborated on its own as soon as its list names a source. Its top is then
+``tdm_<unit>``, compiled from the package, the interfaces, the primitives and its own list. ``tdm_top``
+is checked once every unit exists. Until then the missing tops are reported as skipped.
+
+The macro-mapped build defines ``TDM_RAM_MACROS`` and adds the macro models in
+``rtl/common/tdm_fakeram_models.sv``. In this build, every ``tdm_ram_sp`` of more than 4,096 bits is
+tiled from the macro given by its ``MACRO_DEPTH`` and ``MACRO_WIDTH`` parameters.
+
+Lint waivers are kept in ``rtl/lint/tdm_waivers.vlt`` for Verilator and ``rtl/lint/tdm_slang.f`` for
+slang. Every waiver has a comment that gives its reason.
+
+Registering a test
+------------------
+
+Tests are listed in files named ``tests.toml`` anywhere below ``dv/``. Each unit keeps its own, for example
+``dv/unit/qr/tests.toml``, and a test is registered by adding a block to it:
+
+.. code-block:: toml
+
+   [[test]]
+   name = "qr_basic"
+   unit = "qr"
+   toplevel = "tdm_qr_tb_top"
+   sources = ["dv/unit/qr/tdm_qr_tb_top.sv"]
+   module = "test_tdm_qr"
+   pythonpath = ["dv/unit/qr", "dv/model"]
+   timeout = 300
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Key
+     - Meaning
+   * - ``name``
+     - Unique test name, which is also its build folder ``build/test/<name>``. Start it with the unit name.
+   * - ``toplevel``
+     - The simulation top.
+   * - ``unit``
+     - Compiles the package, the interfaces, the primitives with their checkers, and the unit's own RTL and
+       checker lists, ahead of ``files`` and ``sources``.
+   * - ``files``
+     - Further simulator file arguments, such as ``["-f", "rtl/tdm_sim.f"]`` for a top-level test.
+   * - ``sources``
+     - Testbench sources, compiled last.
+   * - ``module``
+     - The cocotb test module. Without it, the top is run as a plain SystemVerilog testbench, which passes
+       when the simulator exits with 0.
+   * - ``pythonpath``
+     - Folders with the test module and its imports.
+   * - ``parameters``
+     - Parameters of the top, for example ``{ DEPTH = 4 }``.
+   * - ``defines``
+     - Macros to define, for example ``["TDM_RAM_MACROS"]``.
+   * - ``filter``
+     - A regular expression that selects test functions of the module, to split a long module into
+       several tests that run in parallel.
+   * - ``seed``
+     - The random seed of cocotb and the simulator (1 by default).
+   * - ``timeout``
+     - Seconds until the run is stopped and counted as failed (300 by default).
+
+Paths are relative to the repository root. The test can find its build folder in the ``TDM_BUILD_DIR``
+environment variable. Tests that write files must write them there.
+
+Results
+-------
+
+Each test runs in ``build/test/<name>``, which holds ``sim.log`` with the command line at its top and the
+cocotb ``results.xml``. The runner counts every test function in the results files, prints a line as each
+test finishes, and ends with a line such as ``15 passed, 0 failed``. A run that leaves no results file,
+exits with an error (a failed assertion in a bound checker does this), crashes or runs out of time counts
+as a failure.
+
+A test that is known to fail is listed in ``doc/known_issues.rst`` under "Failing tests". It still runs,
+and it is reported as an expected failure that does not fail ``make test``. A listed test that passes is
+reported, so that its entry can be removed.

@@ -1,0 +1,88 @@
+// Flop FIFO
+
+module tdm_fifo #(
+  parameter int unsigned WIDTH = 8,
+  parameter type T = logic [WIDTH-1:0],
+  parameter int unsigned DEPTH = 4,
+  parameter bit FWFT = 1'b1,
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+  input  logic               clk,
+  input  logic               rst_n,
+  input  logic               in_valid,
+  output logic               in_ready,
+  input  T                   in_data,
+  output logic               out_valid,
+  input  logic               out_ready,
+  output T                   out_data,
+  output logic [COUNT_W-1:0] count
+);
+
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned LAST = DEPTH - 1;
+  localparam int unsigned FLOP_BITS_MAX = 4096;
+
+  // Larger arrays belong in the RAM wrapper
+  if (DEPTH * $bits(T) > FLOP_BITS_MAX) begin : g_too_large
+    $error("tdm_fifo holds %0d bits, more than %0d in flops", DEPTH * $bits(T), FLOP_BITS_MAX);
+  end
+  if (DEPTH < 1) begin : g_too_small
+    $error("tdm_fifo needs a depth of at least 1");
+  end
+
+  T storage[DEPTH];
+  logic [PTR_W-1:0] write_ptr;
+  logic [PTR_W-1:0] read_ptr;
+  logic push;
+  logic pop;
+
+  assign in_ready = (count != COUNT_W'(DEPTH));
+  assign out_valid = (count != '0);
+  assign push = in_valid && in_ready;
+  assign pop = out_valid && out_ready;
+
+  // Pointers and count
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr <= '0;
+      read_ptr <= '0;
+      count <= '0;
+    end else begin
+      if (push) begin
+        write_ptr <= (write_ptr == PTR_W'(LAST)) ? '0 : write_ptr + 1'b1;
+      end
+      if (pop) begin
+        read_ptr <= (read_ptr == PTR_W'(LAST)) ? '0 : read_ptr + 1'b1;
+      end
+      if (push && !pop) begin
+        count <= count + 1'b1;
+      end else if (pop && !push) begin
+        count <= count - 1'b1;
+      end
+    end
+  end
+
+  // Storage
+  always_ff @(posedge clk) begin
+    if (push) begin
+      storage[write_ptr] <= in_data;
+    end
+  end
+
+  // Read side
+  if (FWFT) begin : g_fwft
+    assign out_data = storage[read_ptr];
+  end else begin : g_registered
+    T out_data_q;
+
+    // Load the popped word
+    always_ff @(posedge clk) begin
+      if (pop) begin
+        out_data_q <= storage[read_ptr];
+      end
+    end
+
+    assign out_data = out_data_q;
+  end
+
+endmodule

@@ -1,0 +1,6 @@
+// Extra warnings, each of which fails the lint
+-Wextra
+-Werror
+
+// Unit tops are linted alone with their interface ports open
+--allow-toplevel-iface-ports
