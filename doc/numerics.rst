@@ -252,12 +252,145 @@ and their fixed-point rules are listed in the subsection below.
 LLL steps
 ~~~~~~~~~
 
-*This subsection is completed by the tdm_lll design before its RTL.* It fixes the
-loop order, the size-reduction rounding of ``mu`` (each part to the nearest integer,
-ties up), the Lovasz test ``100 * (|R[p-1][p]|^2 + R[p][p]^2) < delta * R[p-1][p-1]^2``
-as an exact integer compare, the Givens rotation of the architecture with its
-reciprocals, the swap cap, the ``T`` overflow rule (a part outside s8), the final full
-size reduction and every intermediate width.
+tdm_lll keeps its own working copies of the matrices, wider than their output formats.
+Every working result is saturated to its width per part, and nothing is rounded to the
+output formats before the last step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - working value
+     - format
+     - start value
+   * - ``W[j][k]`` (``R_red``)
+     - s24.16 per part
+     - ``R[j][k] * 2^4``
+   * - ``Q[j][a]`` (``Qh_red``)
+     - s24.20 per part
+     - ``Qh[j][a] * 2^4``
+   * - ``S[j]`` (``s_red``)
+     - s24.16 per part
+     - ``s[j] * 2^4``
+   * - ``T[j][k]``, ``Ti[j][k]`` (``T`` and ``T^-1``)
+     - s8 per part
+     - 1 for ``j = k < L``, otherwise 0
+   * - ``rc[j]`` (``rcp_red``)
+     - ``tdm_rcp_t``
+     - ``rcp[j]``
+
+Indices run from 0 to ``L - 1``. Entries at or above ``L`` stay zero throughout. The
+diagonal of ``W`` is real at every step, because the steps below write its imaginary
+parts as zero. ``delta`` is the descriptor value in hundredths and ``cap`` the swap cap.
+
+Size reduction
+^^^^^^^^^^^^^^
+
+The step ``SR(q, k)``, with ``q < k``, subtracts a Gaussian-integer multiple of column
+``q`` from column ``k``.
+
+1. With ``(m, e) = rc[q]`` (``mant`` and ``shift``), the coefficient is
+   ``mu.re = sat(rnd(W[q][k].re * m, 31 + e), 16)`` and
+   ``mu.im = sat(rnd(W[q][k].im * m, 31 + e), 16)``. This is ``W[q][k] / W[q][q]``
+   rounded per part to the nearest integer, ties up.
+2. If ``mu = 0`` the step changes nothing.
+3. The new values are, for rows ``i <= q``,
+   ``W'[i][k] = sat(W[i][k] - cmul(mu, W[i][q]), 24)``, and for every ``j < L``,
+   ``T'[j][k] = T[j][k] - cmul(mu, T[j][q])`` and
+   ``Ti'[q][j] = Ti[q][j] + cmul(mu, Ti[k][j])``, both exact.
+4. Overflow check: if any part of the new column ``T'[.][k]`` or of the new row
+   ``Ti'[q][.]`` lies outside ``[-128, 127]``, the step is discarded. ``W``, ``T`` and
+   ``Ti`` keep their values from before the step, the overflow flag is set and the
+   reduction stops at once (see the end conditions below). Otherwise the new values
+   replace the old ones.
+
+Lovasz test
+^^^^^^^^^^^
+
+At index ``p``, with ``a = W[p-1][p]``, ``b = W[p-1][p-1].re`` and ``c = W[p][p].re``,
+let ``n2 = a.re^2 + a.im^2 + c^2`` (exact, below ``2^48``). The pair fails the test,
+and needs a swap, when ``100 * n2 < delta * b^2``. Both sides are exact integers.
+
+Swap and rotation
+^^^^^^^^^^^^^^^^^
+
+A swap at index ``p`` uses ``a``, ``b``, ``c`` and ``n2`` of the test that asked for
+it, and ``(mb, eb) = rc[p-1]`` and ``(mc, ec) = rc[p]`` from before the swap.
+
+1. ``(m, k) = rsqrt(n2)`` and ``xn`` is the normalized input of that call.
+2. New diagonal ``n = rnd(xn * m, 29 - k)``, the value ``sqrt(|a|^2 + c^2)`` in .16.
+3. Rotation coefficients, s18.16: ``ga = sat(rnd(a * m, k - 1), 18)`` per part and
+   ``gc = sat(rnd(c * m, k - 1), 18)``, which are ``a / n`` and ``c / n``.
+4. Exchange columns ``p-1`` and ``p`` of ``W`` and of ``T``, and rows ``p-1`` and ``p``
+   of ``Ti``.
+5. Rotate rows ``p-1`` and ``p`` by ``(1/n) [[conj(a), c], [c, -a]]``. For every column
+   ``j`` of ``W``, with ``x = W[p-1][j]`` and ``y = W[p][j]`` after the exchange:
+   ``W[p-1][j] = sat(rnd(cmulc(ga, x) + gc * y, 16), 24)`` and
+   ``W[p][j] = sat(rnd(gc * x - cmul(ga, y), 16), 24)``, where ``gc * y`` scales both
+   parts of ``y``. Then ``W[p-1][p-1] = n + j0`` and ``W[p][p-1] = 0`` replace the
+   rotated values of column ``p-1``. The rotated ``W[p][p]`` is ``rnd(gc * b, 16)``, the
+   new diagonal ``b*c/n``, real and positive.
+6. Apply the same formula, with the same ``ga`` and ``gc``, to rows ``p-1`` and ``p``
+   of ``Q`` for every column ``a < 8``, and to ``S[p-1]`` and ``S[p]``, each result
+   saturated to 24 bits. ``Q`` keeps its .20 scaling and ``S`` its .16 scaling.
+7. Reciprocals: ``rc[p-1] = {mant = m, shift = k - 16}``, which is ``1/n``. For
+   ``rc[p]``, which is ``n * (1/b) * (1/c)``, form ``u = rnd(mb * mc, 14)`` and
+   ``v = n * u``. With ``t`` the bit position of the leading one of ``v``,
+   ``rc[p] = {mant = rnd(v, t - 14), shift = 31 + eb + ec - t}``. The mantissa can
+   round up to ``2^15``, which is kept as it is.
+
+Loop and end conditions
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The effective variant of the reference thesis (section 3.5, Table 3.3) reduces only the
+``(p-1, p)`` entry inside the loop. A swap counter starts at zero.
+
+1. Set ``p = 1``. While ``p < L``:
+
+   a. Run ``SR(p-1, p)``.
+   b. Run the Lovasz test at ``p``. If it passes, set ``p = p + 1``.
+   c. If it fails and the counter equals ``cap``, the loop ends and the PRB is capped.
+      Otherwise swap at ``p``, add one to the counter and set ``p = max(p - 1, 1)``.
+
+2. Final size reduction: for ``k = 1 .. L-1`` in increasing order and, within each
+   ``k``, for ``q = k-1`` down to 0, run ``SR(q, k)``.
+
+A cap of 0 therefore allows no swap, and the counter never exceeds 255. The cap ends
+only the loop, so a capped PRB still gets the final size reduction. An overflow in any
+``SR`` step ends everything at once: the loop and the final size reduction are skipped
+from there on, and the output is the basis that the last applied step left, which still
+satisfies ``W = G R T`` with ``T`` unimodular. For ``L = 1`` nothing runs.
+
+Output
+^^^^^^
+
+The state entry receives the following values. Entries with a row or column at or above
+``L`` are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``R_red[j][k]``
+     - ``sat(rnd(W[j][k], 4), 18)`` per part
+   * - ``Qh_red[j][a]``
+     - ``sat(rnd(Q[j][a], 4), 18)`` per part
+   * - ``s_red[j]``
+     - ``sat(rnd(S[j], 4), 18)`` per part
+   * - ``rcp_red[j]``
+     - ``rc[j]``
+   * - ``T[j][k]``
+     - ``T[j][k]``
+   * - ``R``, ``Qh``, ``s``, ``reg``, ``gain``, ``perm``
+     - unchanged from tdm_qr
+   * - header flags
+     - from tdm_qr, with ``capped`` set when the cap ended the loop or a step overflowed
+
+``Ti`` is not written. With LLL disabled the same output rule applies to the start
+values, which gives ``R_red = R``, ``Qh_red = Qh``, ``s_red = s``, ``rcp_red = rcp`` and
+``T = I`` (ones for ``j = k < L``). An erased PRB runs no step, and every word of its
+entry except the header is zero. A capped loop raises ``EV_LLL_CAP`` and an overflow
+raises ``EV_LLL_OVERFLOW``, so a PRB can raise both.
 
 Front end (tdm_search)
 ----------------------
