@@ -97,6 +97,9 @@ Tests are listed in files named ``tests.toml`` anywhere below ``dv/``. Each unit
      - Unique test name, which is also its build folder ``build/test/<name>``. Start it with the unit name.
    * - ``toplevel``
      - The simulation top.
+   * - ``pytest``
+     - Instead of ``toplevel``, a list of pytest paths, such as ``["dv/model/tests"]`` for the model's own
+       tests. Each test function counts as one test case.
    * - ``unit``
      - Compiles the package, the interfaces, the primitives with their checkers, and the unit's own RTL and
        checker lists, ahead of ``files`` and ``sources``.

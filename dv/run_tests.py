@@ -25,6 +25,7 @@ DEFAULT_SEED = 1
 ENTRY_KEYS = {
     "name",
     "toplevel",
+    "pytest",
     "module",
     "unit",
     "files",
@@ -41,8 +42,9 @@ ENTRY_KEYS = {
 @dataclass
 class Entry:
     name: str
-    toplevel: str
     manifest: Path
+    toplevel: str | None = None
+    pytest: list[str] = field(default_factory=list)
     module: str | None = None
     unit: str | None = None
     files: list[str] = field(default_factory=list)
@@ -97,8 +99,8 @@ def load_manifests():
             unknown = set(item) - ENTRY_KEYS
             if unknown:
                 sys.exit(f"{relative}: unknown keys {sorted(unknown)} in test {item.get('name')}")
-            if "name" not in item or "toplevel" not in item:
-                sys.exit(f"{relative}: every test needs a name and a toplevel")
+            if "name" not in item or ("toplevel" in item) == ("pytest" in item):
+                sys.exit(f"{relative}: every test needs a name and either a toplevel or pytest paths")
             if item["name"] in names:
                 sys.exit(f"{relative}: test name {item['name']} is used twice")
             names.add(item["name"])
@@ -125,11 +127,13 @@ def load_known_failures():
     return known
 
 
-def read_results(path):
+def read_results(path, with_class):
     cases = []
     tree = ElementTree.parse(path)
     for testcase in tree.getroot().iter("testcase"):
         name = testcase.get("name")
+        if with_class and testcase.get("classname"):
+            name = f"{testcase.get('classname')}.{name}"
         failure = testcase.find("failure")
         if failure is None:
             failure = testcase.find("error")
@@ -150,32 +154,40 @@ def run_entry(entry, sim, build_root, threads):
     log = build / "sim.log"
     results.unlink(missing_ok=True)
 
-    # Simulator command
-    command = shlex.split(sim) + ["--top", entry.toplevel, "--seed", str(entry.seed),
-                                  "--threads", str(threads)]
-    if entry.module:
-        command.append("--cocotb")
-    for name, value in entry.parameters.items():
-        command += ["--param", f"{name}={value}"]
-    for define in entry.defines:
-        command += ["--define", define]
-    command.append("--")
-    if entry.unit:
-        command += unit_files(entry.unit)
-    command += entry.files + entry.sources
-
-    # cocotb settings, with paths from the repository root
     environment = dict(os.environ)
     environment["TDM_BUILD_DIR"] = str(build)
+    paths = [str(ROOT / path) for path in entry.pythonpath]
+    if environment.get("PYTHONPATH"):
+        paths.append(environment["PYTHONPATH"])
+    environment["PYTHONPATH"] = os.pathsep.join(paths)
+
+    if entry.pytest:
+        # Python tests of the model
+        command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+                   f"--junitxml={results}"] + entry.pytest
+        if entry.filter:
+            command += ["-k", entry.filter]
+    else:
+        # Simulator command
+        command = shlex.split(sim) + ["--top", entry.toplevel, "--seed", str(entry.seed),
+                                      "--threads", str(threads)]
+        if entry.module:
+            command.append("--cocotb")
+        for name, value in entry.parameters.items():
+            command += ["--param", f"{name}={value}"]
+        for define in entry.defines:
+            command += ["--define", define]
+        command.append("--")
+        if entry.unit:
+            command += unit_files(entry.unit)
+        command += entry.files + entry.sources
+
+    # cocotb settings
     if entry.module:
-        paths = [str(ROOT / path) for path in entry.pythonpath]
-        if environment.get("PYTHONPATH"):
-            paths.append(environment["PYTHONPATH"])
         environment.update({
             "COCOTB_TEST_MODULES": entry.module,
             "COCOTB_RESULTS_FILE": str(results),
             "COCOTB_RANDOM_SEED": str(entry.seed),
-            "PYTHONPATH": os.pathsep.join(paths),
         })
         if entry.filter:
             environment["COCOTB_TEST_FILTER"] = entry.filter
@@ -199,10 +211,11 @@ def run_entry(entry, sim, build_root, threads):
 
     # Judge the run: a missing result, a crash or a time-out is a failure
     cases = []
-    if entry.module:
+    reads_results = bool(entry.module or entry.pytest)
+    if reads_results:
         if results.exists():
             try:
-                cases = read_results(results)
+                cases = read_results(results, with_class=bool(entry.pytest))
             except ElementTree.ParseError as error:
                 cases.append(Case("results", "failed", f"unreadable results file: {error}"))
             if not cases:
@@ -212,9 +225,12 @@ def run_entry(entry, sim, build_root, threads):
     elif code == 0:
         cases.append(Case("testbench", "passed"))
     if timed_out:
-        cases.append(Case("simulator", "failed", f"timed out after {entry.timeout} s"))
+        cases.append(Case("run", "failed", f"timed out after {entry.timeout} s"))
     elif code != 0:
-        cases.append(Case("simulator", "failed", f"exit status {code}, an assertion, error or crash"))
+        # pytest exits with 1 for the failures that its results already hold
+        explained = entry.pytest and any(case.status == "failed" for case in cases)
+        if not explained:
+            cases.append(Case("run", "failed", f"exit status {code}, an assertion, error or crash"))
     for case in cases:
         case.name = f"{entry.name}.{case.name}"
     return Outcome(entry, cases, seconds, log)
@@ -235,7 +251,7 @@ def main():
                if any(fnmatch.fnmatch(entry.name, pattern) for pattern in patterns)]
     if arguments.list:
         for entry in entries:
-            print(f"{entry.name:32} {entry.toplevel:28} {entry.manifest}")
+            print(f"{entry.name:32} {entry.toplevel or 'pytest':28} {entry.manifest}")
         return 0
     if not entries:
         print("no test matches")
@@ -249,7 +265,8 @@ def main():
 
     # Start the longest tests first
     entries.sort(key=lambda entry: -entry.timeout)
-    print(f"running {len(entries)} tests on {jobs} workers", flush=True)
+    print(f"running {len(entries)} test{'s' if len(entries) > 1 else ''} on {jobs} "
+          f"worker{'s' if jobs > 1 else ''}", flush=True)
 
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
