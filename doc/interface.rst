@@ -278,11 +278,716 @@ the block back to the input streams and never loses or repeats a beat.
 Registers
 ---------
 
-*The register map, descriptor layout, completion record, error log and interrupt are
-specified in this section by the control unit's design.*
+Software controls the block through 32-bit registers on the AXI4-Lite port. Addresses in
+this section are byte addresses. Address bits 1:0 and ``wstrb`` are ignored, so every
+write writes a whole register. The C header ``include/tdm_regs.h`` holds the same
+addresses, fields and codes.
+
+Register port
+~~~~~~~~~~~~~
+
+The port handles one write and one read at a time, and the two are independent of each
+other.
+
+* A write needs an AW and a W transfer. They can arrive in either order or in the same
+  cycle. Each one is held until the other has arrived, the write takes effect in the
+  next cycle, and B is offered in the cycle after that. ``awready`` and ``wready`` stay
+  low from the transfer of their channel until B has been accepted, so back-to-back
+  writes take effect in the order of their B responses.
+* A read returns the register contents of the cycle in which AR is accepted. R is
+  offered in the next cycle, and ``arready`` stays low until R has been accepted.
+* An address that is not in the register map gets SLVERR. A read of it returns zero, and
+  a write to it has no effect.
+* A write to a read-only register has no effect and gets OKAY. A read of a write-only
+  register returns zero.
+* Bits that a register does not list read as zero and are ignored on write. The
+  descriptor registers are the exception: they store every bit, and a reserved bit that
+  is set makes the push fail.
+
+The access types are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - type
+     - behaviour
+   * - RO
+     - read only
+   * - RW
+     - read and write
+   * - WO
+     - a write starts the action of the register, a read returns zero
+   * - W1C
+     - writing 1 to a bit clears it
+   * - WC
+     - any write clears the register
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x54444D01
+     - block identifier
+   * - 0x004
+     - ``STATUS``
+     - RO
+     - 0x00000001
+     - idle bit and job counts
+   * - 0x008
+     - ``CONTROL``
+     - WO
+     - 0
+     - abort and flush
+   * - 0x00C
+     - ``INJECT``
+     - WO
+     - 0
+     - parity error injection
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - interrupt causes
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - interrupt enables, same bits as ``IRQ_STATUS``
+   * - 0x020
+     - ``WATCHDOG``
+     - RW
+     - 8
+     - bits 3:0, batches of 8 candidates a stage may evaluate for one RE
+   * - 0x024
+     - ``RE_INTERVAL``
+     - RW
+     - 1953
+     - bits 15:0, cycles per RE of the backlog schedule, u8.8 (1953 is 7.63)
+   * - 0x028
+     - ``WATERMARK``
+     - RW
+     - 192
+     - bits 15:0, backlog in REs above which an RE is tightened
+   * - 0x02C
+     - ``TIGHT_SHIFT``
+     - RW
+     - 1
+     - bits 2:0, right shift of ``C`` for a tightened RE
+   * - 0x030
+     - ``LLR_CLIP``
+     - RW
+     - 127
+     - bits 6:0, largest LLR magnitude
+   * - 0x040
+     - ``DESC0``
+     - RW
+     - 0
+     - descriptor word 0
+   * - 0x044
+     - ``DESC1``
+     - RW
+     - 0
+     - descriptor word 1
+   * - 0x048
+     - ``DESC2``
+     - RW
+     - 0
+     - descriptor word 2
+   * - 0x04C
+     - ``DESC3``
+     - RW
+     - 0
+     - descriptor word 3
+   * - 0x050
+     - ``PUSH``
+     - WO
+     - 0
+     - any write pushes the staged descriptor
+   * - 0x054
+     - ``PUSH_RESULT``
+     - RO
+     - 0
+     - outcome of the last push
+   * - 0x060
+     - ``REC0``
+     - RO
+     - 0
+     - oldest completion record, word 0
+   * - 0x064
+     - ``REC1``
+     - RO
+     - 0
+     - oldest completion record, word 1
+   * - 0x068
+     - ``REC2``
+     - RO
+     - 0
+     - oldest completion record, word 2
+   * - 0x06C
+     - ``REC3``
+     - RO
+     - 0
+     - oldest completion record, word 3
+   * - 0x070
+     - ``REC4``
+     - RO
+     - 0
+     - oldest completion record, word 4
+   * - 0x074
+     - ``REC_POP``
+     - WO
+     - 0
+     - any write removes the oldest completion record
+   * - 0x080
+     - ``LOG_STATUS``
+     - RO, W1C
+     - 0
+     - error-log fill level and overflow
+   * - 0x084
+     - ``LOG0``
+     - RO
+     - 0
+     - oldest error-log entry, word 0
+   * - 0x088
+     - ``LOG1``
+     - RO
+     - 0
+     - oldest error-log entry, word 1
+   * - 0x08C
+     - ``LOG_POP``
+     - WO
+     - 0
+     - any write removes the oldest error-log entry
+   * - 0x0C0 + 4k
+     - ``EVENT_COUNT[k]``
+     - WC
+     - 0
+     - bits 15:0, events of class ``k`` (k = 0 to 13)
+   * - 0x100
+     - ``PERF_CYCLES``
+     - RO
+     - 0
+     - clock cycles
+   * - 0x104
+     - ``PERF_RES_OUT``
+     - RO
+     - 0
+     - REs that left the output stream
+   * - 0x108
+     - ``PERF_QR_BUSY``
+     - RO
+     - 0
+     - cycles in which tdm_qr holds work
+   * - 0x10C
+     - ``PERF_QR_PRBS``
+     - RO
+     - 0
+     - PRBs finished by tdm_qr
+   * - 0x110
+     - ``PERF_LLL_BUSY``
+     - RO
+     - 0
+     - cycles in which tdm_lll holds work
+   * - 0x114
+     - ``PERF_LLL_PRBS``
+     - RO
+     - 0
+     - PRBs finished by tdm_lll
+   * - 0x118
+     - ``PERF_CLEAR``
+     - WO
+     - 0
+     - any write clears the six performance counters
+
+``STATUS`` fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 0
+     - ``IDLE``
+     - no job is queued or running, and no unit holds work
+   * - 8:4
+     - ``QUEUED``
+     - jobs pushed and not yet started on the channel stream, 0 to 16
+   * - 16:12
+     - ``RUNNING``
+     - jobs started whose completion record is not yet written, 0 to 16
+   * - 24:20
+     - ``RECORDS``
+     - unread completion records in the status ring, 0 to 16
+
+Unread records do not keep the block from being idle.
+
+Settings
+~~~~~~~~
+
+``WATCHDOG``, ``RE_INTERVAL``, ``WATERMARK``, ``TIGHT_SHIFT`` and ``LLR_CLIP`` reach every
+unit one cycle after the write. The units read them while they work on a job, so you
+should change them only while ``STATUS.IDLE`` is 1. A change during a job takes effect at
+a point in the job that is not defined. The numerics document gives their arithmetic.
+
+Descriptor and push
+~~~~~~~~~~~~~~~~~~~
+
+You stage a job in ``DESC0`` to ``DESC3`` and then write ``PUSH``. The staging registers
+keep their contents after a push, so a series of similar jobs needs only the fields that
+change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - bits
+     - field
+     - range
+   * - ``DESC0``
+     - 7:0
+     - ``tag``, job tag carried by the start-of-job beats
+     - any
+   * - ``DESC0``
+     - 11:8
+     - ``layers``
+     - 1 to 8
+   * - ``DESC0``
+     - 15:12
+     - ``m``, survivors per stage
+     - 1 to 8
+   * - ``DESC0``
+     - 22:16
+     - ``delta``, LLL delta in hundredths
+     - 50 to 99
+   * - ``DESC0``
+     - 24
+     - ``adaptive_en``, adaptive expansion
+     - any
+   * - ``DESC0``
+     - 25
+     - ``lll_en``, lattice reduction
+     - any
+   * - ``DESC1``
+     - 8:0
+     - ``first_prb``
+     - 0 to 272
+   * - ``DESC1``
+     - 24:16
+     - ``prb_count``
+     - 1 to 273, and ``first_prb + prb_count`` at most 273
+   * - ``DESC2``
+     - 15:0
+     - ``mods``, modulation code of layer ``l`` in bits ``2l+1:2l``
+     - any
+   * - ``DESC2``
+     - 23:16
+     - ``c``, expansion constant ``C``, u8.4
+     - any
+   * - ``DESC2``
+     - 31:24
+     - ``swap_cap``, LLL swap cap
+     - any
+   * - ``DESC3``
+     - 7:0
+     - ``llr_scale``, u8.4
+     - any
+
+Bits 23 and 31:26 of ``DESC0``, bits 15:9 and 31:25 of ``DESC1`` and bits 31:8 of
+``DESC3`` are reserved and must be zero. Modulation codes of layers at or above
+``layers`` are carried and ignored.
+
+A push is accepted when the queue has room, a status-ring slot is free and every field is
+in range. A push that is accepted adds the job to the queue and reserves a slot in the
+status ring for its completion record. The slot stays reserved until you remove the
+record with ``REC_POP``, so at most 16 jobs are queued, running or waiting to be read,
+and the ring can never overflow. A rejected push changes nothing but ``PUSH_RESULT``, the
+error log and the counters, and it never writes a status-ring record.
+
+The checks and their codes follow. When several fail, the lowest code is reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - name
+     - the push is rejected when
+   * - 0
+     - ``NONE``
+     - (accepted)
+   * - 1
+     - ``QUEUE_FULL``
+     - 16 jobs are queued
+   * - 2
+     - ``RING_FULL``
+     - queued jobs, running jobs and unread records add up to 16
+   * - 3
+     - ``FIRST_PRB``
+     - ``first_prb`` is above 272
+   * - 4
+     - ``PRB_COUNT``
+     - ``prb_count`` is 0 or above 273
+   * - 5
+     - ``PRB_RANGE``
+     - ``first_prb + prb_count`` is above 273
+   * - 6
+     - ``LAYERS``
+     - ``layers`` is 0 or above 8
+   * - 7
+     - ``DELTA``
+     - ``delta`` is below 50 or above 99
+   * - 8
+     - ``M``
+     - ``m`` is 0 or above 8
+   * - 9
+     - ``RESERVED``
+     - a reserved bit is set
+
+The counts are those of the cycle in which the push takes effect. A job that tdm_ingest
+starts in that cycle still counts as queued.
+
+Every accepted push gets a 4-bit sequence number, the count of accepted pushes since reset
+modulo 16. It travels with the job through the block. ``PUSH_RESULT`` is updated by every
+push and is valid once the B response of the ``PUSH`` write has been received.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 3:0
+     - ``REASON``
+     - code from the table above, 0 for an accepted push
+   * - 7:4
+     - ``SEQ``
+     - sequence number given to the job, zero for a rejected push
+   * - 15:8
+     - ``TAG``
+     - tag of the pushed descriptor
+   * - 23:16
+     - ``COUNT``
+     - pushes since reset, accepted or not, modulo 256
+
+Status ring
+~~~~~~~~~~~
+
+The status ring holds up to 16 completion records in the order in which they were
+written. ``REC0`` to ``REC4`` show the oldest one, and a write to ``REC_POP`` removes it.
+While the ring is empty the five words read as zero and ``REC_POP`` has no effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - bits
+     - field
+   * - ``REC0``
+     - 7:0
+     - ``TAG``
+   * - ``REC0``
+     - 9:8
+     - ``STATUS``: 0 OK, 1 FLAGGED, 2 ABORTED
+   * - ``REC0``
+     - 31
+     - ``VALID``, the ring holds a record
+   * - ``REC1``
+     - 15:0
+     - ``RE_COUNT``, REs of the job that left the output stream
+   * - ``REC1``
+     - 31:16
+     - ``ERASED_COUNT``, those of them that left erased
+   * - ``REC2``
+     - 23:0
+     - ``CLIP_COUNT``, clipped components summed over the REs that are not erased
+   * - ``REC3``
+     - 8:0
+     - ``CAPPED_PRBS``
+   * - ``REC3``
+     - 24:16
+     - ``RECOMPUTED_PRBS``
+   * - ``REC4``
+     - 8:0
+     - ``RANK_DEF_PRBS``
+   * - ``REC4``
+     - 24:16
+     - ``ERASED_PRBS``
+
+A PRB is counted in a PRB field when the first RE of the PRB that leaves carries the flag.
+tdm_out writes the record one cycle after the last beat of the job's last RE has been
+taken from the output stream. The status is:
+
+* ABORTED when the job was ended by an abort before its last RE reached tdm_out;
+* FLAGGED when any RE of the job was erased, tightened or stopped by the watchdog, or any
+  PRB was rank deficient, capped, recomputed or erased;
+* OK otherwise.
+
+Clipping alone does not flag a job. A job removed from the queue by a flush gets an
+ABORTED record with every count zero.
+
+Error log and event counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit reports events by class. Each class has a sticky counter, and the error log
+keeps the details of the first 16 unread reports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - name
+     - reported when
+   * - 0
+     - ``FRAMING_CH``
+     - a channel-stream framing check fails
+   * - 1
+     - ``FRAMING_RE``
+     - an RE-stream framing check fails
+   * - 2
+     - ``PARITY_CH``
+     - a channel-buffer word is read with a parity error
+   * - 3
+     - ``PARITY_RE``
+     - an RE-buffer word is read with a parity error
+   * - 4
+     - ``PARITY_STATE``
+     - a state-buffer word is read with a parity error
+   * - 5
+     - ``RANK_DEF``
+     - a PRB is flagged rank deficient
+   * - 6
+     - ``LLL_CAP``
+     - tdm_lll reaches the swap cap
+   * - 7
+     - ``LLL_OVERFLOW``
+     - an entry of ``T`` leaves s8
+   * - 8
+     - ``WATCHDOG``
+     - a stage stops enumerating an RE
+   * - 9
+     - ``TIGHTENED``
+     - the backlog watermark tightens a PRB
+   * - 10
+     - ``PRB_ERASED``
+     - a PRB is erased
+   * - 11
+     - ``DESC_REJECT``
+     - a push is rejected
+   * - 12
+     - ``ABORT``
+     - an abort is written
+   * - 13
+     - ``RING_LOST``
+     - a completion record finds no running job or no ring slot, and is dropped
+
+``RING_LOST`` cannot happen while the units keep the job rules. It is there to make such
+a fault visible.
+
+In every cycle, each source that reports events writes one log entry, which holds every
+class that the source reported in that cycle. Entries of one cycle are written in source
+order. When the log is full, further entries are dropped and ``LOG_STATUS.OVERFLOW`` is
+set, while the counters keep counting. ``LOG0`` and ``LOG1`` show the oldest entry, and a
+write to ``LOG_POP`` removes it. While the log is empty both words read as zero and
+``LOG_POP`` has no effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - bits
+     - field
+   * - ``LOG_STATUS``
+     - 4:0
+     - ``COUNT``, entries in the log, 0 to 16 (RO)
+   * - ``LOG_STATUS``
+     - 8
+     - ``OVERFLOW``, an entry was dropped (W1C)
+   * - ``LOG0``
+     - 13:0
+     - ``EVENTS``, one bit per class
+   * - ``LOG0``
+     - 18:16
+     - ``SOURCE``, from the table below
+   * - ``LOG0``
+     - 23:20
+     - ``REASON``, the rejection code for ``DESC_REJECT``, 1 for an abort with flush,
+       otherwise zero
+   * - ``LOG0``
+     - 31
+     - ``VALID``, the log holds an entry
+   * - ``LOG1``
+     - 8:0
+     - ``PRB``, the PRB concerned (``first_prb`` for a rejected push)
+   * - ``LOG1``
+     - 23:16
+     - ``TAG``, the tag of the job concerned
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - unit
+   * - 0
+     - tdm_ctl (rejected pushes and aborts)
+   * - 1
+     - tdm_ingest
+   * - 2
+     - tdm_qr
+   * - 3
+     - tdm_lll
+   * - 4
+     - tdm_state_buf
+   * - 5
+     - tdm_search
+   * - 6
+     - tdm_llr
+   * - 7
+     - tdm_out (lost completion records)
+
+``EVENT_COUNT[k]`` adds every report of class ``k`` from every source, so a cycle in which
+three units report class ``k`` adds 3. The counters saturate at 65535 and a write clears
+one of them. Events reach the log and the counters two cycles after the unit reports
+them.
+
+Interrupt
+~~~~~~~~~
+
+``irq`` is a level output. It is high while ``IRQ_STATUS`` and ``IRQ_ENABLE`` have a bit
+in common, and it follows a change of either register one cycle later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - ``RECORD``
+     - a completion record is written to the status ring
+   * - 1
+     - ``REJECT``
+     - a push is rejected
+   * - 2
+     - ``EVENT``
+     - any event is reported, whether or not it finds room in the error log
+   * - 3
+     - ``IDLE``
+     - ``STATUS.IDLE`` changes from 0 to 1
+
+Performance counters
+~~~~~~~~~~~~~~~~~~~~
+
+The six performance counters are 32 bits wide, wrap around and are cleared together by a
+write to ``PERF_CLEAR``. A cleared counter starts counting in the cycle after the write.
+``PERF_CYCLES`` counts every clock cycle. ``PERF_RES_OUT`` counts REs whose last beat has
+been taken from the output stream, erased REs included. The busy counters count cycles in
+which the unit holds any work, and the PRB counters count PRBs that the unit has
+finished. The preprocessing figure of a run is the larger of ``PERF_QR_BUSY /
+PERF_QR_PRBS`` and ``PERF_LLL_BUSY / PERF_LLL_PRBS``.
+
+Parity error injection
+~~~~~~~~~~~~~~~~~~~~~~
+
+A write to ``INJECT`` with bit 0 set arms the channel buffer, bit 1 the RE buffer and bit
+2 the state buffer. An armed buffer inverts the parity of the next word written to it and
+is then disarmed, so the error shows when that word is read. Arming a buffer that is
+already armed has no further effect. This lets you exercise the recovery paths in
+silicon.
 
 Abort
 -----
 
-*Specified in this section by the control unit's design, together with the rules for
-requests that meet on one address or resource.*
+A write to ``CONTROL`` with bit 0 (``ABORT``) set ends every running job, that is, every
+job that tdm_ingest has started on the channel stream and whose completion record is not
+yet written. With bit 1 (``FLUSH``) set as well, every queued job is removed too. A write
+with ``ABORT`` low has no effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - field
+     - meaning
+   * - 0
+     - ``ABORT``
+     - end every running job
+   * - 1
+     - ``FLUSH``
+     - with ``ABORT``, also remove every queued job
+
+After the abort:
+
+* each input stream discards beats until a start-of-job beat that carries the tag of a
+  job that it has not started yet;
+* every RE of an ended job that was already accepted leaves the output stream once,
+  erased, with ``tuser`` bit 12 set. REs whose beats had already been formed in tdm_out
+  leave as they were;
+* a PRB cut by the abort leaves short, with ``tlast`` on its last RE;
+* each ended job gets one completion record with status ABORTED;
+* with ``FLUSH``, each removed job gets an ABORTED record with zero counts at once, in
+  queue order, in the cycle after the write;
+* without ``FLUSH``, queued jobs stay queued and start normally on their start-of-job
+  beats.
+
+An abort also logs an ``ABORT`` event from source 0, with ``REASON`` 1 when it flushes.
+``STATUS.IDLE`` returns to 1 once the REs of the ended jobs have left and their records
+are written. After the abort, you must restart each input stream with the start-of-job
+beat of a queued job. A job pushed after the abort is processed normally.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+The table gives the outcome wherever two requests meet on one register or resource.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - AW and W of one write
+     - free order, or the same cycle. The write takes effect once both have arrived
+   * - two writes
+     - the second is taken after the B of the first, and they take effect in that order
+   * - a read and a write of one register in the same cycle
+     - the read returns the value from before the write
+   * - a push while tdm_ingest starts a job
+     - the push is checked against the counts from before the start, so the start does
+       not make room for it
+   * - an abort and a push
+     - both are writes, so they never meet. A push written before an abort with flush is
+       removed by it. A push written after the abort is a normal push
+   * - an abort while a completion record arrives
+     - the record is written, and its job is not ended
+   * - an abort with flush while a completion record arrives
+     - the arriving record is written first, then the ABORTED records of the removed jobs
+   * - a W1C write and an event that sets the same bit
+     - the bit stays set
+   * - a read of ``REC0`` to ``REC4`` while a record is written
+     - the read shows the ring from before the write
+   * - ``REC_POP`` while a record is written
+     - the oldest record is removed and the new one is added. On an empty ring the pop
+       has no effect and the new record stays
+   * - a read of ``LOG0`` or ``LOG1``, or ``LOG_POP``, while an entry is written
+     - as for the status ring
+   * - a read of a counter in a cycle in which it counts
+     - the read returns the value from before that cycle's count
+   * - a write to ``EVENT_COUNT[k]`` in a cycle in which class ``k`` is reported
+     - the counter restarts from that cycle's reports, so none is lost
+   * - a write to ``PERF_CLEAR`` in a cycle in which a counter counts
+     - the counter reads zero after the write, and that cycle's count is not kept
+   * - a write to ``LOG_STATUS.OVERFLOW`` while an entry is dropped
+     - the bit stays set
+   * - a start of a job on the channel stream while an abort takes effect
+     - the queue offers no job in the cycle in which the ``CONTROL`` write takes effect
+       and in the cycle after it, so the start waits for the abort and then follows its
+       rules
