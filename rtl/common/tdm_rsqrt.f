@@ -1,0 +1,2 @@
+rtl/common/tdm_rsqrt_rom.sv
+rtl/common/tdm_rsqrt.sv
