@@ -501,14 +501,16 @@ token, ``yred`` included, leaves unchanged.
 tdm_llr
 -------
 
-For every RE that is not erased, the final list holds ``S`` candidates ``v`` in key order.
-Candidate ``n``'s sorted component ``j`` is ``v[j] = x[2j] + j x[2j+1]``.
+For every RE that is not erased, the final list holds ``S`` candidates ``v`` in key order,
+where ``S`` is the token's ``count``. Candidate ``n``'s sorted component ``j`` is
+``v[j] = x[2j] + j x[2j+1]``. All indices ``j`` and ``k`` below run over ``0 .. L-1``.
 
 1. Back-mapping: ``u[j] = sum over k < L of cmul(T[j][k], v[k])`` (exact).
 2. Clipping: with ``K`` the PAM size of layer ``perm[j]``, each part of ``u[j]`` is
    clamped to ``[-K/2, K/2 - 1]``. Every clamped part adds one to the RE's clip count,
    over all candidates of the list. The RE is flagged clipped when the count is not zero.
-3. ``s[j] = 2 u[j] + (1+j)``.
+3. ``s[j] = 2 u[j] + (1+j)``, from the clipped ``u``. Steps 4 and 6 also use the
+   clipped ``u`` and this ``s``.
 4. Exact metric: ``e[j] = y0[j] - sum over k >= j of cmul(R[j][k], u[k])``, with both
    parts then saturated to 20 bits. ``d = sum over j < L of (fl(e.re^2, 4) +
    fl(e.im^2, 4)) - sum over j < L of reg[j] * |s[j]|^2`` (exact, signed).
@@ -521,5 +523,7 @@ Candidate ``n``'s sorted component ``j`` is ``v[j] = x[2j] + j x[2j+1]``.
    ``min(clip, max(1, rnd(diff * gain.mant, gain.shift)))``. The LLR is plus the
    magnitude for ``beta = 0`` and minus it for ``beta = 1``.
 
-LLR bytes are ordered by original layer and, within a layer, by bit. An erased RE has
-the same byte count and every byte zero.
+LLR bytes are ordered by original layer and, within a layer, by bit. Byte ``n`` of the
+RE is the ``n``-th LLR in this order, and bytes at or above ``B`` (the sum of the bits per
+layer) are zero. An erased RE has the same byte count, every byte zero and a clip count
+of zero.
