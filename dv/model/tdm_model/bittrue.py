@@ -391,7 +391,7 @@ def llr_batch(state, y0, symbols, job, llr_clip):
 
     # magnitude with gain
     mant, shift = state.gain
-    if shift + 7 + 23 >= 63:
+    if shift + 7 + 23 > 63:
         raise ValueError(f"gain shift {shift} out of the supported range")
     diff = np.minimum(np.where(missing, 0, d_other - d_best[:, None]), 1 << (shift + 7))
     magnitude = np.minimum(llr_clip, np.maximum(1, rnd(diff * mant, shift)))
