@@ -25,7 +25,7 @@ module tdm_fifo_checker #(
 
   // Bounds
   a_count_max : assert property (@(posedge clk) disable iff (!rst_n)
-    count <= COUNT_W'(DEPTH))
+    int'(count) <= int'(DEPTH))
   else $error("count %0d exceeds depth %0d", $sampled(count), DEPTH);
 
   a_no_push_full : assert property (@(posedge clk) disable iff (!rst_n)

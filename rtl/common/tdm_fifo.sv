@@ -33,6 +33,7 @@ module tdm_fifo #(
   T storage[DEPTH];
   logic [PTR_W-1:0] write_ptr;
   logic [PTR_W-1:0] read_ptr;
+  T head;
   logic push;
   logic pop;
 
@@ -69,16 +70,32 @@ module tdm_fifo #(
     end
   end
 
+  // Head word, with a select that never reads past the last entry when the depth is not a power of two
+  if (DEPTH == (1 << PTR_W)) begin : g_index_read
+    assign head = storage[read_ptr];
+  end else begin : g_select_read
+    logic [$bits(T)-1:0] head_bits;
+
+    always_comb begin
+      head_bits = '0;
+      for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+        head_bits = head_bits | ({$bits(T) {read_ptr == PTR_W'(entry)}} & storage[entry]);
+      end
+    end
+
+    assign head = T'(head_bits);
+  end
+
   // Read side
   if (FWFT) begin : g_fwft
-    assign out_data = storage[read_ptr];
+    assign out_data = head;
   end else begin : g_registered
     T out_data_q;
 
     // Load the popped word
     always_ff @(posedge clk) begin
       if (pop) begin
-        out_data_q <= storage[read_ptr];
+        out_data_q <= head;
       end
     end
 

@@ -27,6 +27,19 @@ module tdm_ram_sp #(
 
   if (!USE_MACROS) begin : g_model
     logic [WIDTH-1:0] storage[DEPTH];
+    logic [WIDTH-1:0] word;
+
+    // Read select that never passes the last word when the depth is not a power of two
+    if (DEPTH == (1 << ADDR_W)) begin : g_index_read
+      assign word = storage[addr];
+    end else begin : g_select_read
+      always_comb begin
+        word = '0;
+        for (int unsigned index = 0; index < DEPTH; index++) begin
+          word = word | ({WIDTH{addr == ADDR_W'(index)}} & storage[index]);
+        end
+      end
+    end
 
     // Write, or read with one cycle of latency
     always_ff @(posedge clk) begin
@@ -34,7 +47,7 @@ module tdm_ram_sp #(
         if (we) begin
           storage[addr] <= wdata;
         end else begin
-          rdata <= storage[addr];
+          rdata <= word;
         end
       end
     end

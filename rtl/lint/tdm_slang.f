@@ -4,3 +4,6 @@
 
 // Unit tops are linted alone with their interface ports open
 --allow-toplevel-iface-ports
+
+// A width cast in parameterized code is useless only at some parameter values
+-Wno-useless-cast
