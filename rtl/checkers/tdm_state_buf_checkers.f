@@ -1,0 +1,1 @@
+rtl/checkers/tdm_state_buf_checker.sv

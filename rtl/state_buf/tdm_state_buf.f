@@ -1,0 +1,1 @@
+rtl/state_buf/tdm_state_buf.sv

@@ -1,0 +1,239 @@
+"""State buffer against a Python model of its entries."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+ENTRIES = 4
+STATE_WORDS = 384
+WORD_MASK = (1 << 36) - 1
+READ_LATENCY = 2
+
+IDLE = {
+    "wr_valid": 0, "wr_addr": 0, "wr_data": 0, "wr_commit": 0, "wr_redo": 0, "wr_drop": 0,
+    "rd_en": 0, "rd_addr": 0, "rd_pop": 0, "rd_invalidate": 0, "inject": 0,
+}
+
+
+class Entry:
+    def __init__(self):
+        self.words = {}
+        self.complete = False
+
+
+class Model:
+    """Entries in order, the head first, and the parity flip request."""
+
+    def __init__(self):
+        self.entries = deque()
+        self.flip_pending = False
+
+    @property
+    def avail(self):
+        return bool(self.entries) and self.entries[0].complete
+
+    @property
+    def full(self):
+        return len(self.entries) == ENTRIES
+
+
+class Writer:
+    """Writes planned entries word by word, with redo into an invalidated head."""
+
+    def __init__(self, rng, model):
+        self.rng = rng
+        self.model = model
+        self.plan = None
+        self.redo = False
+        self.words = {}
+        self.held = None
+        self.committed = 0
+        self.dropped = 0
+        self.redone = 0
+
+    def new_plan(self, redo):
+        count = self.rng.randint(1, 10)
+        addresses = self.rng.sample(range(STATE_WORDS), count)
+        self.plan = deque((address, self.rng.getrandbits(36)) for address in addresses)
+        self.redo = redo
+        self.words = {}
+
+    def drive(self, dut, rate):
+        """Return the (valid, addr, data, commit, redo, drop) of this cycle."""
+        head_invalid = bool(self.model.entries) and not self.model.entries[0].complete
+        if self.held is not None:
+            if head_invalid and not self.held[4]:
+                self.held = None
+                self.plan = None
+                return (0, 0, 0, 0, 0, 1)
+            return self.held
+        if head_invalid and not self.redo:
+            if self.plan is not None and self.words:
+                self.plan = None
+                return (0, 0, 0, 0, 0, 1)
+            self.new_plan(True)
+        if self.plan is None:
+            self.new_plan(False)
+        if self.rng.random() > rate:
+            return (0, 0, 0, 0, int(self.redo), 0)
+        if not self.redo and self.words and self.rng.random() < 0.03:
+            self.plan = None
+            return (0, 0, 0, 0, 0, 1)
+        if self.plan:
+            address, data = self.plan[0]
+            commit = int(len(self.plan) == 1 and self.rng.random() < 0.5)
+            return (1, address, data, commit, int(self.redo), 0)
+        return (0, 0, 0, 1, int(self.redo), 0)
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Write, commit, read, pop, invalidate, redo, drop and inject in random order."""
+    await run_traffic(dut, seed=3, cycles=12000, write_rate=0.8, read_rate=0.5)
+
+
+@cocotb.test()
+async def test_read_pressure(dut):
+    """Heavy reading, so the writer is refused often."""
+    await run_traffic(dut, seed=8, cycles=6000, write_rate=0.95, read_rate=0.9)
+
+
+@cocotb.test()
+async def test_slow_reader(dut):
+    """A slow reader keeps every entry taken."""
+    await run_traffic(dut, seed=21, cycles=6000, write_rate=0.95, read_rate=0.1)
+
+
+async def run_traffic(dut, seed, cycles, write_rate, read_rate):
+    Clock(dut.clk, 2, unit="ns").start()
+    for name, value in IDLE.items():
+        getattr(dut, name).value = value
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 4)
+    dut.rst_n.value = 1
+
+    rng = random.Random(seed)
+    model = Model()
+    writer = Writer(rng, model)
+    reads = deque([None] * READ_LATENCY)
+    stats = {"reads": 0, "pops": 0, "invalidates": 0, "flips": 0, "refused": 0, "full": 0}
+    read_set = set()
+    sampled = None
+
+    for cycle in range(cycles):
+        await RisingEdge(dut.clk)
+
+        # Apply the transfers of the edge just taken
+        if sampled is not None:
+            (valid, address, data, commit, redo, drop), ready, inject, pop, invalidate = sampled
+            flip = model.flip_pending or inject
+            if valid and ready:
+                target = model.entries[0] if redo else writer_tail(model, writer)
+                writer.words[address] = (data, flip)
+                target.words[address] = (data, flip)
+                writer.plan.popleft()
+                if flip:
+                    stats["flips"] += 1
+                model.flip_pending = False
+            else:
+                model.flip_pending = flip
+            if valid and not ready:
+                stats["refused"] += 1
+            writer.held = (valid, address, data, commit, redo, drop) if valid and not ready else None
+            if commit and ready:
+                if redo:
+                    model.entries[0].complete = True
+                    writer.redone += 1
+                else:
+                    entry = writer_tail(model, writer)
+                    entry.complete = True
+                    model.entries.append(entry)
+                    writer.pending_entry = None
+                    writer.committed += 1
+                writer.plan = None
+                writer.redo = False
+                writer.words = {}
+            if drop:
+                writer.pending_entry = None
+                writer.dropped += 1
+                writer.words = {}
+            if pop:
+                model.entries.popleft()
+                read_set.clear()
+                stats["pops"] += 1
+            if invalidate:
+                model.entries[0].complete = False
+                stats["invalidates"] += 1
+
+        # Writer
+        write = writer.drive(dut, write_rate)
+        if write[0] and not write[4] and model.full:
+            stats["full"] += 1
+        (dut.wr_valid.value, dut.wr_addr.value, dut.wr_data.value, dut.wr_commit.value,
+         dut.wr_redo.value, dut.wr_drop.value) = write
+
+        # Reader
+        read_address = None
+        pop = invalidate = 0
+        if model.avail and rng.random() < read_rate:
+            head = model.entries[0]
+            choice = rng.random()
+            if choice < 0.8:
+                read_address = rng.choice(list(head.words))
+                read_set.add(read_address)
+            elif choice < 0.95 and read_set:
+                pop = 1
+            elif choice >= 0.97 and not writer.redo:
+                invalidate = 1
+        dut.rd_en.value = int(read_address is not None)
+        dut.rd_addr.value = read_address or 0
+        dut.rd_pop.value = pop
+        dut.rd_invalidate.value = invalidate
+        inject = int(rng.random() < 0.01)
+        dut.inject.value = inject
+
+        await ReadOnly()
+
+        # Compare the port against the model
+        assert int(dut.rd_avail.value) == model.avail, f"cycle {cycle}: avail {int(dut.rd_avail.value)}"
+        expected_ready = read_address is None and (write[4] or not model.full)
+        assert int(dut.wr_ready.value) == int(expected_ready), f"cycle {cycle}: ready mismatch"
+        expected = reads.popleft()
+        if expected is None:
+            assert not int(dut.rd_rvalid.value), f"cycle {cycle}: read data without a read"
+        else:
+            data, flip = expected
+            assert int(dut.rd_rvalid.value), f"cycle {cycle}: read data missing"
+            assert int(dut.rd_rdata.value) == data, f"cycle {cycle}: read {int(dut.rd_rdata.value):#x}, expected {data:#x}"
+            assert int(dut.rd_perr.value) == int(flip), f"cycle {cycle}: perr {int(dut.rd_perr.value)}, expected {int(flip)}"
+            stats["reads"] += 1
+        if read_address is not None:
+            reads.append(model.entries[0].words[read_address])
+        else:
+            reads.append(None)
+        sampled = (write, int(dut.wr_ready.value), inject, pop, invalidate)
+
+        if cycle % 2000 == 1999:
+            dut._log.info("cycle %d: %d committed, %d redone, %d dropped, %s", cycle + 1,
+                          writer.committed, writer.redone, writer.dropped, stats)
+
+    await RisingEdge(dut.clk)
+    for name, value in IDLE.items():
+        getattr(dut, name).value = value
+    dut._log.info("done: %d committed, %d redone, %d dropped, %s", writer.committed, writer.redone,
+                  writer.dropped, stats)
+    assert writer.committed > 20 and stats["pops"] > 10 and stats["reads"] > 100, "too little traffic"
+    assert stats["refused"] > 0, "the writer was never refused"
+    if read_rate < 0.3:
+        assert stats["full"] > 0, "the buffer never filled"
+    assert stats["flips"] > 0 and stats["invalidates"] > 0 and writer.redone > 0, "error paths not exercised"
+
+
+def writer_tail(model, writer):
+    """The entry that new words go to, created on its first word."""
+    if getattr(writer, "pending_entry", None) is None:
+        writer.pending_entry = Entry()
+    return writer.pending_entry
