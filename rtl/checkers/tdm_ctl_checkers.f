@@ -1,0 +1,1 @@
+rtl/checkers/tdm_ctl_checker.sv

@@ -1,0 +1,5 @@
+rtl/ctl/tdm_ctl_axil.sv
+rtl/ctl/tdm_ctl_queue.sv
+rtl/ctl/tdm_ctl_ring.sv
+rtl/ctl/tdm_ctl_log.sv
+rtl/ctl/tdm_ctl.sv
