@@ -20,6 +20,7 @@ COMMON_CHECKERS := -f rtl/checkers/tdm_common_checkers.f
 MACRO_MODELS := rtl/common/tdm_fakeram_models.sv
 MACRO_DEFINE := TDM_RAM_MACROS
 VERILATOR_WAIVERS := rtl/lint/tdm_waivers.vlt
+VERILATOR_UNIT_WAIVERS := rtl/lint/tdm_unit_waivers.vlt
 SLANG_WAIVERS := -f rtl/lint/tdm_slang.f
 
 # A unit is present once its file list names a source
@@ -31,8 +32,15 @@ TOP_PRESENT := $(if $(MISSING_UNITS),,$(wildcard rtl/top/tdm_top.sv))
 LINT_TOPS := $(PRIMITIVE_TOPS) $(addprefix tdm_,$(PRESENT_UNITS)) $(if $(TOP_PRESENT),tdm_top)
 SKIPPED_TOPS := $(filter-out $(LINT_TOPS),$(UNIT_TOPS))
 
+# A unit is checked through its testbench top, which gives its interface ports their types. A unit top
+# alone would get interfaces with default parameters.
+unit_name = $(1:tdm_%=%)
+is_unit = $(filter $(addprefix tdm_,$(UNITS)),$(1))
+unit_wrapper = $(wildcard dv/unit/$(call unit_name,$(1))/$(1)_tb_top.sv)
+check_top = $(if $(call is_unit,$(1)),$(if $(call unit_wrapper,$(1)),$(1)_tb_top,$(1)),$(1))
+
 # Shipped, checker and macro-mapped builds of every top
-shipped_files = $(if $(filter tdm_top,$(1)),-f rtl/tdm_top.f,$(if $(filter $(PRIMITIVE_TOPS),$(1)),$(COMMON_FILES),$(BASE_FILES) $(COMMON_FILES) -f rtl/$(1:tdm_%=%)/$(1).f))
+shipped_files = $(if $(filter tdm_top,$(1)),-f rtl/tdm_top.f,$(if $(filter $(PRIMITIVE_TOPS),$(1)),$(COMMON_FILES),$(BASE_FILES) $(COMMON_FILES) -f rtl/$(call unit_name,$(1))/$(1).f $(call unit_wrapper,$(1))))
 sim_files = $(if $(filter tdm_top,$(1)),-f rtl/tdm_sim.f,$(call shipped_files,$(1)) $(COMMON_CHECKERS) $(if $(filter $(PRIMITIVE_TOPS),$(1)),,-f rtl/checkers/$(1)_checkers.f))
 
 # The RAM wrapper is also checked at a size that tiles macros in both directions
@@ -68,7 +76,7 @@ LINT_JOBS := $(foreach top,$(LINT_TOPS),$(foreach build,shipped sim macros,lint-
 
 lint: check-units
 	@echo "lint: $(LINT_TOPS)"
-	@$(MAKE) --no-print-directory -j$(JOBS) -O lint-run
+	@$(MAKE) --no-print-directory -k -j$(JOBS) -O lint-run
 	@echo "lint: clean"
 
 lint-run: $(LINT_JOBS)
@@ -77,9 +85,9 @@ define lint_rule
 lint-$(1)-$(2):
 	@mkdir -p $(BUILD)/lint
 	@echo "lint: $(1) $(2) build"
-	@$$(VERILATOR_LINT) $(VERILATOR_WAIVERS) $(3) --top-module $(1) $(4) > $(BUILD)/lint/$(1)-$(2).verilator.log 2>&1 \
+	@$$(VERILATOR_LINT) $(VERILATOR_WAIVERS) $(if $(call is_unit,$(1)),$(VERILATOR_UNIT_WAIVERS)) $(3) --top-module $(call check_top,$(1)) $(4) > $(BUILD)/lint/$(1)-$(2).verilator.log 2>&1 \
 	  || { cat $(BUILD)/lint/$(1)-$(2).verilator.log; echo "lint: Verilator refused $(1) $(2) build"; exit 1; }
-	@$$(SLANG_LINT) $(SLANG_WAIVERS) $(3) --top $(1) $(4) > $(BUILD)/lint/$(1)-$(2).slang.log 2>&1 \
+	@$$(SLANG_LINT) $(SLANG_WAIVERS) $(3) --top $(call check_top,$(1)) $(4) > $(BUILD)/lint/$(1)-$(2).slang.log 2>&1 \
 	  || { cat $(BUILD)/lint/$(1)-$(2).slang.log; echo "lint: slang refused $(1) $(2) build"; exit 1; }
 endef
 $(foreach top,$(LINT_TOPS),$(eval $(call lint_rule,$(top),shipped,$(call shipped_files,$(top)),)))
@@ -92,7 +100,7 @@ ELAB_JOBS := $(foreach top,$(ELAB_TOPS),elab-$(top)-shipped elab-$(top)-macros)
 
 elab: check-units
 	@echo "elab: $(or $(ELAB_TOPS),nothing to check)"
-	@$(MAKE) --no-print-directory -j$(JOBS) -O elab-run
+	@$(MAKE) --no-print-directory -k -j$(JOBS) -O elab-run
 
 elab-run: $(ELAB_JOBS)
 
@@ -100,7 +108,8 @@ define elab_rule
 elab-$(1)-$(2):
 	@mkdir -p $(BUILD)/elab
 	@echo "elab: $(1) $(2) build"
-	@$$(ELAB) --top $(1) $(3) $$(ELAB_PARAMS_$(1)_$(2)) -- $(4) > $(BUILD)/elab/$(1)-$(2).log 2>&1 \
+	@$$(ELAB) --top $(call check_top,$(1)) $(3) $$(ELAB_PARAMS_$(1)_$(2)) -- $(4) > $(BUILD)/elab/$(1)-$(2).log 2>&1 \
+	  && tail -n 1 $(BUILD)/elab/$(1)-$(2).log \
 	  || { cat $(BUILD)/elab/$(1)-$(2).log; exit 1; }
 endef
 $(foreach top,$(ELAB_TOPS),$(eval $(call elab_rule,$(top),shipped,,$(call shipped_files,$(top)))))

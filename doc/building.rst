@@ -59,16 +59,20 @@ File lists
 for the primitives and one list per unit (``rtl/checkers/tdm_<unit>_checkers.f``). Each list holds one
 path or ``-f`` line per line, in compile order.
 
-A unit is linted and elaborated on its own as soon as its list names a source. Its top is then
-``tdm_<unit>``, compiled from the package, the interfaces, the primitives and its own list. ``tdm_top``
-is checked once every unit exists. Until then the missing tops are reported as skipped.
+A unit is linted and elaborated on its own as soon as its list names a source. It is compiled from the
+package, the interfaces, the primitives and its own list, and checked through its testbench top
+``dv/unit/<unit>/tdm_<unit>_tb_top.sv``, because only there do its interface ports get their types. A
+unit without a testbench top is checked as ``tdm_<unit>``, where every interface keeps its default
+parameters. ``tdm_top`` is checked once every unit exists. Until then the missing tops are reported as
+skipped. The testbench top must pass lint and elab too, so keep it to plain wiring.
 
 The macro-mapped build defines ``TDM_RAM_MACROS`` and adds the macro models in
 ``rtl/common/tdm_fakeram_models.sv``. In this build, every ``tdm_ram_sp`` of more than 4,096 bits is
 tiled from the macro given by its ``MACRO_DEPTH`` and ``MACRO_WIDTH`` parameters.
 
 Lint waivers are kept in ``rtl/lint/tdm_waivers.vlt`` for Verilator and ``rtl/lint/tdm_slang.f`` for
-slang. Every waiver has a comment that gives its reason.
+slang. ``rtl/lint/tdm_unit_waivers.vlt`` applies only when a unit is checked alone. Every waiver has a
+comment that gives its reason.
 
 Registering a test
 ------------------
