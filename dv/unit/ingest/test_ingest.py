@@ -1,0 +1,443 @@
+"""Ingest unit tests against the framing rules model."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
+
+from ingest_rules import (
+    CH_BEATS,
+    JOB_FIELDS,
+    PRB_BEATS_RE,
+    PRB_INFO_FIELDS,
+    RE_FIELDS,
+    RE_PER_PRB,
+    Job,
+    apply_rules,
+    expected_records,
+    expected_tokens,
+    job_beats,
+    prb_beats,
+    unpack,
+)
+
+CLOCK_NS = 2
+EV_FRAMING_CH = 0
+EV_FRAMING_RE = 1
+EV_PARITY_RE = 3
+TIMEOUT_CYCLES = 200_000
+
+
+def beats_to_frames(beats):
+    """Cut a beat list into frames at every tlast, so that the source drives tlast as listed."""
+    frames = []
+    data = bytearray()
+    users = []
+    for beat in beats:
+        data += beat.data.to_bytes(8, "little")
+        users += [beat.user] * 8
+        if beat.last:
+            frames.append(AxiStreamFrame(bytes(data), tuser=users))
+            data = bytearray()
+            users = []
+    if data:
+        raise ValueError("beat list must end with tlast")
+    return frames
+
+
+def pause_pattern(rng, busy_rate):
+    """Endless random pause pattern for a source."""
+    while True:
+        yield rng.random() < busy_rate
+
+
+class Env:
+    """Drives the ingest ports around one test: sources, job queue, channel reader, freer and sink."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.log = dut._log
+        self.ch_src = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_ch"), dut.clk, dut.rst_n,
+                                      reset_active_level=False)
+        self.re_src = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_re"), dut.clk, dut.rst_n,
+                                      reset_active_level=False)
+        self.ch_src.log.setLevel("WARNING")
+        self.re_src.log.setLevel("WARNING")
+        self.prb_ready_rate = 0.7
+        self.re_ready_rate = 0.7
+        self.read_gap_rate = 0.2
+        self.free_delay = (0, 20)
+        self.seq_counter = 0
+        self.cycle = 0
+        self.clear()
+
+    def clear(self):
+        """Forget every job and output, as a reset does."""
+        self.queue = []
+        self.started = []
+        self.closed = set()
+        self.ended = set()
+        self.records = []
+        self.records_to_read = []
+        self.tokens = []
+        self.read_words = []
+        self.events = {EV_FRAMING_CH: 0, EV_FRAMING_RE: 0, EV_PARITY_RE: 0}
+        self.event_infos = {EV_FRAMING_CH: [], EV_FRAMING_RE: [], EV_PARITY_RE: []}
+        self.parity_hits = []
+        self.collisions = 0
+        self.abort_now = False
+        self.inject_now = 0
+        self.reset_transfers = 0
+        self.reader = None
+        self.request_up = False
+        self.free_queue = []
+        self.transfers = {}
+
+    # Set up
+    async def start(self):
+        dut = self.dut
+        Clock(dut.clk, CLOCK_NS, unit="ns").start()
+        for name in ("job_valid", "job_data", "prb_ready", "chan_req", "chan_entry", "chan_addr",
+                     "free_valid", "free_data", "re_ready", "ctl_abort", "inject", "ended",
+                     "queue_valid", "queue_tag"):
+            getattr(dut, name).value = 0
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 5)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.run_cycles())
+
+    def new_job(self, tag, first_prb, prb_count, **kwargs):
+        job = Job(seq=self.seq_counter % 16, tag=tag, first_prb=first_prb, prb_count=prb_count, **kwargs)
+        self.seq_counter += 1
+        return job
+
+    def push(self, job):
+        self.queue.append(job)
+
+    async def send(self, source, beats):
+        for frame in beats_to_frames(beats):
+            await source.send(frame)
+
+    # Cycle loop: drive after the edge, sample in the read-only phase
+    async def run_cycles(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            self.apply_transfers()
+            self.drive()
+            await ReadOnly()
+            self.sample()
+
+    def drive(self):
+        dut = self.dut
+        rng = self.rng
+
+        # Job queue in the role of tdm_ctl
+        if self.abort_now:
+            self.ended |= {job.seq for job in self.started if job.seq not in self.closed}
+            self.log.info("abort, ended jobs %s", sorted(self.ended))
+        dut.ctl_abort.value = int(self.abort_now)
+        self.abort_now = False
+        dut.inject.value = self.inject_now
+        self.inject_now = 0
+        dut.job_valid.value = int(bool(self.queue))
+        dut.job_data.value = self.queue[0].packed() if self.queue else 0
+        valid_bits = 0
+        tags = 0
+        for index, job in enumerate(self.queue[:16]):
+            valid_bits |= 1 << index
+            tags |= job.tag << (8 * index)
+        dut.queue_valid.value = valid_bits
+        dut.queue_tag.value = tags
+        dut.ended.value = sum(1 << seq for seq in self.ended)
+
+        # Sinks
+        dut.prb_ready.value = int(rng.random() < self.prb_ready_rate)
+        dut.re_ready.value = int(rng.random() < self.re_ready_rate)
+
+        # Channel reader in the role of tdm_qr, a request stays up until it is granted
+        if self.reader is None and self.records_to_read:
+            self.reader = {"record": self.records_to_read.pop(0), "word": 0, "data": []}
+        if not self.request_up and self.reader is not None and self.reader["word"] < CH_BEATS:
+            self.request_up = rng.random() >= self.read_gap_rate
+        dut.chan_req.value = int(self.request_up)
+        if self.request_up:
+            dut.chan_entry.value = self.reader["record"]["chan_entry"]
+            dut.chan_addr.value = self.reader["word"]
+
+        # Channel entries go back in the role of the front end
+        if self.free_queue and self.free_queue[0][0] <= self.cycle:
+            dut.free_valid.value = 1
+            dut.free_data.value = self.free_queue[0][1]
+        else:
+            dut.free_valid.value = 0
+
+    def sample(self):
+        dut = self.dut
+        self.transfers = {}
+        if not int(dut.rst_n.value):
+            if int(dut.s_axis_ch_tready.value) or int(dut.s_axis_re_tready.value):
+                self.reset_transfers += 1
+            return
+        if int(dut.job_valid.value) and int(dut.job_ready.value):
+            self.transfers["job"] = True
+        if int(dut.prb_valid.value) and int(dut.prb_ready.value):
+            self.transfers["prb"] = int(dut.prb_data.value)
+        if int(dut.re_valid.value) and int(dut.re_ready.value):
+            self.transfers["re"] = int(dut.re_data.value)
+        if int(dut.chan_req.value):
+            if int(dut.chan_gnt.value):
+                self.transfers["gnt"] = True
+            else:
+                self.collisions += 1
+        if int(dut.chan_rvalid.value):
+            self.transfers["rdata"] = (int(dut.chan_rdata.value), int(dut.chan_perr.value))
+        if int(dut.free_valid.value) and int(dut.free_ready.value):
+            self.transfers["free"] = True
+        hits = int(dut.event_hit.value)
+        info = int(dut.event_info.value) if hits else 0
+        for bit in self.events:
+            if hits >> bit & 1:
+                self.events[bit] += 1
+                self.event_infos[bit].append(info)
+
+    def apply_transfers(self):
+        transfers = self.transfers
+        self.transfers = {}
+        if "job" in transfers:
+            self.started.append(self.queue.pop(0))
+        if "prb" in transfers:
+            record = unpack(PRB_INFO_FIELDS, transfers["prb"])
+            record.update(unpack(JOB_FIELDS, record.pop("job")))
+            self.records.append(record)
+            if record["erased"] or record["seq"] in self.ended:
+                self.free_later(record["chan_entry"])
+            else:
+                self.records_to_read.append(record)
+        if "gnt" in transfers:
+            self.reader["word"] += 1
+            self.request_up = False
+        if "rdata" in transfers:
+            data, perr = transfers["rdata"]
+            self.reader["data"].append(data)
+            if perr:
+                self.parity_hits.append((self.reader["record"]["prb"], len(self.reader["data"]) - 1))
+            if len(self.reader["data"]) == CH_BEATS:
+                record = self.reader["record"]
+                self.read_words.append((record["seq"], record["prb"], self.reader["data"]))
+                self.free_later(record["chan_entry"])
+                self.reader = None
+        if "free" in transfers:
+            self.free_queue.pop(0)
+        if "re" in transfers:
+            token = unpack(RE_FIELDS, transfers["re"])
+            token.update(unpack(JOB_FIELDS, token.pop("job")))
+            self.tokens.append(token)
+            if token["last_of_job"]:
+                self.closed.add(token["seq"])
+                self.ended.discard(token["seq"])
+            if len(self.tokens) % 1000 == 0:
+                self.log.info("%d RE tokens out", len(self.tokens))
+
+    def free_later(self, entry):
+        low, high = self.free_delay
+        self.free_queue.append((self.cycle + self.rng.randint(low, high), entry))
+        self.free_queue.sort(key=lambda item: item[0])
+
+    async def wait_idle(self, expected_tokens, expected_records, limit=TIMEOUT_CYCLES):
+        """Wait for the expected output counts and for busy to fall."""
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk)
+            if (len(self.tokens) >= expected_tokens and len(self.records) >= expected_records
+                    and self.reader is None and not self.records_to_read and not self.free_queue
+                    and self.ch_src.idle() and self.re_src.idle()):
+                await ClockCycles(self.dut.clk, 20)
+                if not int(self.dut.busy.value):
+                    return
+        raise AssertionError(f"not idle after {limit} cycles: {len(self.tokens)}/{expected_tokens} tokens, "
+                             f"{len(self.records)}/{expected_records} records, busy {int(self.dut.busy.value)}")
+
+
+async def make_env(dut, seed):
+    env = Env(dut, seed)
+    await env.start()
+    return env
+
+
+def compare_records(env, result, offset=0):
+    expected = expected_records(result)
+    got = env.records[offset:]
+    assert len(got) == len(expected), f"{len(got)} PRB records, expected {len(expected)}"
+    for index, (record, want) in enumerate(zip(got, expected)):
+        for key, value in want.items():
+            assert record[key] == value, f"PRB record {index}: {key} is {record[key]}, expected {value}"
+        assert record["recompute"] == 0
+    # Stored words read back equal what the stream delivered
+    words = {(outcome.job.seq, outcome.prb): outcome.words for outcome in result.prbs if not outcome.erased}
+    read = {(seq, prb): data for seq, prb, data in env.read_words}
+    for key, data in words.items():
+        assert key in read, f"PRB {key} never read"
+        assert read[key] == data, f"PRB {key}: channel words differ"
+
+
+def compare_tokens(env, result, offset=0, ignore_erased=frozenset()):
+    expected = expected_tokens(result)
+    got = env.tokens[offset:]
+    assert len(got) == len(expected), f"{len(got)} RE tokens, expected {len(expected)}"
+    for index, (token, want) in enumerate(zip(got, expected)):
+        for key, value in want.items():
+            if index in ignore_erased and key in ("erased", "y"):
+                continue
+            assert token[key] == value, (f"token {index} (PRB {want['prb']} RE {want['re_idx']}): {key} is "
+                                         f"{token[key]:#x}, expected {value:#x}")
+
+
+async def run_clean_jobs(env, jobs, ch_beats, re_beats):
+    """Send both streams and wait for the outputs."""
+    for job in jobs:
+        env.push(job)
+    ch_result = apply_rules(jobs, ch_beats, CH_BEATS)
+    re_result = apply_rules(jobs, re_beats, PRB_BEATS_RE)
+    cocotb.start_soon(env.send(env.ch_src, ch_beats))
+    cocotb.start_soon(env.send(env.re_src, re_beats))
+    await env.wait_idle(len(re_result.prbs) * RE_PER_PRB, len(ch_result.prbs))
+    return ch_result, re_result
+
+
+@cocotb.test()
+async def test_normal_jobs(dut):
+    """Jobs of several PRB ranges with random gaps and random ready."""
+    env = await make_env(dut, 11)
+    env.ch_src.set_pause_generator(pause_pattern(random.Random(1), 0.3))
+    env.re_src.set_pause_generator(pause_pattern(random.Random(2), 0.2))
+    rng = random.Random(3)
+    jobs = [env.new_job(0x10, 0, 1), env.new_job(0x11, 5, 3), env.new_job(0x12, 271, 2),
+            env.new_job(0x13, 100, 2)]
+    ch_beats = [beat for job in jobs for beat in job_beats(rng, job, CH_BEATS)]
+    re_beats = [beat for job in jobs for beat in job_beats(rng, job, PRB_BEATS_RE)]
+    dut._log.info("4 jobs, %d PRBs, random valid and ready", sum(job.prb_count for job in jobs))
+    ch_result, re_result = await run_clean_jobs(env, jobs, ch_beats, re_beats)
+    compare_records(env, ch_result)
+    compare_tokens(env, re_result)
+    assert ch_result.errors == 0 and re_result.errors == 0
+    assert env.events[EV_FRAMING_CH] == 0 and env.events[EV_FRAMING_RE] == 0, "framing event on clean streams"
+    dut._log.info("%d records and %d tokens match the model", len(env.records), len(env.tokens))
+
+
+@cocotb.test()
+async def test_channel_runs_ahead(dut):
+    """The channel stream finishes several jobs before the RE stream starts (DR-03)."""
+    env = await make_env(dut, 12)
+    env.re_ready_rate = 0.9
+    rng = random.Random(4)
+    jobs = [env.new_job(0x20 + index, 10 * index, 2) for index in range(5)]
+    ch_beats = [beat for job in jobs for beat in job_beats(rng, job, CH_BEATS)]
+    re_beats = [beat for job in jobs for beat in job_beats(rng, job, PRB_BEATS_RE)]
+    for job in jobs:
+        env.push(job)
+    ch_result = apply_rules(jobs, ch_beats, CH_BEATS)
+    re_result = apply_rules(jobs, re_beats, PRB_BEATS_RE)
+    cocotb.start_soon(env.send(env.ch_src, ch_beats))
+
+    # Channel side alone first: it may hold 8 PRBs while nothing is freed
+    env.free_delay = (400, 500)
+    await ClockCycles(dut.clk, 800)
+    dut._log.info("channel stream ahead by %d records before any RE beat", len(env.records))
+    assert len(env.records) >= 8, "channel stream did not run ahead"
+    assert len(env.tokens) == 0
+    cocotb.start_soon(env.send(env.re_src, re_beats))
+    await env.wait_idle(len(re_result.prbs) * RE_PER_PRB, len(ch_result.prbs))
+    compare_records(env, ch_result)
+    compare_tokens(env, re_result)
+    dut._log.info("streams in different jobs: %d records and %d tokens match", len(env.records),
+                  len(env.tokens))
+
+
+def corrupt(kind, rng, jobs, beats_per_prb):
+    """One stream with one framing fault of the given kind in the second job."""
+    beats = []
+    for number, job in enumerate(jobs):
+        prbs = list(range(job.first_prb, job.last_prb + 1))
+        for prb in prbs:
+            first = prb == job.first_prb
+            chunk = prb_beats(rng, job, prb, beats_per_prb, first)
+            target = number == 1 and prb == job.first_prb + 1
+            if target and kind == "early_tlast":
+                chunk[beats_per_prb // 2].last = 1
+            elif target and kind == "missing_tlast":
+                chunk[-1].last = 0
+            elif target and kind == "dropped_beat":
+                del chunk[beats_per_prb // 3]
+            elif target and kind == "wrong_prb":
+                chunk[0].prb = job.first_prb
+            elif target and kind == "skipped_prb":
+                continue
+            elif target and kind == "soj_mid_job":
+                chunk[0].soj = 1
+                chunk[0].tag = jobs[2].tag
+                chunk[0].prb = jobs[2].first_prb
+            elif number == 1 and first and kind == "wrong_tag":
+                chunk[0].tag = 0xEE
+            elif number == 1 and first and kind == "job_ahead":
+                chunk[0].tag = jobs[2].tag
+                chunk[0].prb = jobs[2].first_prb
+            elif target and kind == "stray_sop":
+                chunk[beats_per_prb // 2].sop = 1
+                chunk[beats_per_prb // 2].prb = prb + 1
+            beats.extend(chunk)
+    # A missing tlast must still end the stream with tlast
+    if not beats[-1].last:
+        beats[-1].last = 1
+    return beats
+
+
+FAULTS = ["early_tlast", "missing_tlast", "dropped_beat", "wrong_prb", "skipped_prb", "wrong_tag",
+          "soj_mid_job", "job_ahead", "stray_sop"]
+
+
+async def framing_case(dut, stream, kind, seed):
+    env = await make_env(dut, seed)
+    env.ch_src.set_pause_generator(pause_pattern(random.Random(seed + 1), 0.1))
+    rng = random.Random(seed + 2)
+    jobs = [env.new_job(0x40, 3, 1), env.new_job(0x41, 20, 3), env.new_job(0x42, 50, 2),
+            env.new_job(0x43, 7, 1)]
+    clean_ch = [beat for job in jobs for beat in job_beats(rng, job, CH_BEATS)]
+    clean_re = [beat for job in jobs for beat in job_beats(rng, job, PRB_BEATS_RE)]
+    if stream == "ch":
+        ch_beats = corrupt(kind, rng, jobs, CH_BEATS)
+        re_beats = clean_re
+    else:
+        ch_beats = clean_ch
+        re_beats = corrupt(kind, rng, jobs, PRB_BEATS_RE)
+    env.re_ready_rate = 0.95
+    ch_result, re_result = await run_clean_jobs(env, jobs, ch_beats, re_beats)
+    compare_records(env, ch_result)
+    compare_tokens(env, re_result)
+    erased_ch = sum(outcome.erased for outcome in ch_result.prbs)
+    erased_re = sum(outcome.erased for outcome in re_result.prbs)
+    faulty = ch_result if stream == "ch" else re_result
+    assert faulty.errors > 0, "the fault was not a framing error in the model"
+    ev_faulty = EV_FRAMING_CH if stream == "ch" else EV_FRAMING_RE
+    ev_clean = EV_FRAMING_RE if stream == "ch" else EV_FRAMING_CH
+    assert env.events[ev_faulty] > 0, "no framing event logged"
+    assert env.events[ev_clean] == 0, "framing event on the clean stream"
+    dut._log.info("%s on the %s stream: %d/%d PRBs erased (ch/re), %d events, outputs match", kind, stream,
+                  erased_ch, erased_re, env.events[ev_faulty])
+
+
+@cocotb.test()
+@cocotb.parametrize(kind=FAULTS)
+async def test_framing_channel(dut, kind):
+    """A framing fault on the channel stream (DR-06, DR-07, review case 3)."""
+    await framing_case(dut, "ch", kind, 100 + FAULTS.index(kind))
+
+
+@cocotb.test()
+@cocotb.parametrize(kind=FAULTS)
+async def test_framing_re(dut, kind):
+    """A framing fault on the RE stream (DR-06, DR-07, review case 3)."""
+    await framing_case(dut, "re", kind, 200 + FAULTS.index(kind))

@@ -1,0 +1,313 @@
+// Channel buffer
+
+module tdm_ingest_chbuf
+  import tdm_pkg::*;
+  import tdm_ingest_pkg::*;
+(
+  input  logic                        clk,
+  input  logic                        rst_n,
+
+  input  logic                        cmd_valid,
+  output logic                        cmd_ready,
+  input  tdm_cmd_e                    cmd_kind,
+  input  tdm_job_t                    cmd_job,
+  input  logic [PRB_W-1:0]            cmd_prb,
+  input  logic [PRB_W-1:0]            cmd_prb_end,
+  input  logic                        cmd_first,
+  input  logic                        cmd_last,
+  input  logic [CH_BEAT_W-1:0]        cmd_beat,
+  input  logic [AXIS_IN_DATA_W-1:0]   cmd_data,
+
+  input  logic                        abort,
+  input  logic [JOB_QUEUE_DEPTH-1:0]  ended,
+  input  logic                        inject,
+
+  tdm_stream_if.src                   prb_o,
+  tdm_chan_rd_if.server               chan_rd,
+  tdm_stream_if.dst                   chan_free_i,
+
+  output logic                        busy
+);
+
+  localparam int unsigned SLOT_W = $clog2(CH_SLOTS);
+  localparam int unsigned ABORT_WAIT = 2;
+
+  // Entry ownership
+  logic [CHBUF_PRBS-1:0] allocated;
+  logic [CHBUF_PRBS-1:0] zombie;
+  logic [SEQ_W-1:0] entry_seq[CHBUF_PRBS];
+  logic [CH_ENTRY_W-1:0] open_entry;
+  logic [1:0] abort_wait;
+
+  // Erased-PRB fill
+  logic fill_active;
+  logic [PRB_W-1:0] fill_prb;
+  logic [PRB_W-1:0] want_prb;
+  logic pick_found;
+  logic [CH_ENTRY_W-1:0] pick_entry;
+
+  // Record output
+  logic record_valid;
+  logic record_ready;
+  tdm_prb_info_t record;
+  logic allocate;
+  logic inject_pending;
+
+  // Write stage
+  logic write_take;
+  logic write_valid;
+  logic write_bank;
+  logic [CH_BANK_ADDR_W-1:0] write_addr;
+  logic [AXIS_IN_DATA_W-1:0] write_data;
+  logic [CH_FIELDS-1:0] write_parity;
+
+  // Read stages
+  logic read_bank;
+  logic [CH_BANK_ADDR_W-1:0] read_addr;
+  logic read_q;
+  logic read_bank_q;
+  logic [1:0][AXIS_IN_DATA_W-1:0] bank_rdata;
+  logic [1:0][CH_FIELDS-1:0] bank_rparity;
+
+  // Word address of an entry
+  function automatic logic [CH_BANK_ADDR_W-1:0] word_addr(logic [SLOT_W-1:0] slot,
+                                                          logic [CH_ADDR_W-1:0] word);
+    logic [CH_BANK_ADDR_W-1:0] base;
+    base = CH_BANK_ADDR_W'(slot);
+    return (base << 5) + base + CH_BANK_ADDR_W'(word);
+  endfunction
+
+  // Even parity of each 16-bit field
+  function automatic logic [CH_FIELDS-1:0] field_parity(logic [AXIS_IN_DATA_W-1:0] data);
+    logic [CH_FIELDS-1:0] parity;
+    for (int unsigned field = 0; field < CH_FIELDS; field++) begin
+      parity[field] = ^data[16*field+:16];
+    end
+    return parity;
+  endfunction
+
+  // Free entry in the bank of the PRB, lowest slot first
+  assign want_prb = fill_active ? fill_prb : cmd_prb;
+
+  always_comb begin
+    pick_found = 1'b0;
+    pick_entry = '0;
+    for (int slot = CH_SLOTS - 1; slot >= 0; slot--) begin
+      if (!allocated[{SLOT_W'(slot), want_prb[0]}]) begin
+        pick_found = 1'b1;
+        pick_entry = {SLOT_W'(slot), want_prb[0]};
+      end
+    end
+  end
+
+  // Command handling
+  always_comb begin
+    cmd_ready = 1'b0;
+    record_valid = 1'b0;
+    allocate = 1'b0;
+    write_take = 1'b0;
+    record = '0;
+    record.job = cmd_job;
+    record.prb = cmd_prb;
+    record.chan_entry = open_entry;
+    record.first_of_job = cmd_first;
+    record.last_of_job = cmd_last;
+
+    if (cmd_valid) begin
+      case (cmd_kind)
+        CMD_OPEN: begin
+          cmd_ready = pick_found;
+          allocate = pick_found;
+          write_take = pick_found;
+        end
+        CMD_WORD: begin
+          cmd_ready = 1'b1;
+          write_take = 1'b1;
+        end
+        CMD_CLOSE: begin
+          cmd_ready = record_ready;
+          record_valid = 1'b1;
+          write_take = record_ready;
+        end
+        CMD_BREAK: begin
+          cmd_ready = record_ready;
+          record_valid = 1'b1;
+          record.flags.erased = 1'b1;
+        end
+        CMD_FILL: begin
+          // One erased record per cycle, each holding an entry of its bank
+          record_valid = pick_found;
+          record.prb = want_prb;
+          record.chan_entry = pick_entry;
+          record.first_of_job = cmd_first && (want_prb == cmd_prb);
+          record.last_of_job = cmd_last && (want_prb == cmd_prb_end);
+          record.flags.erased = 1'b1;
+          allocate = pick_found && record_ready;
+          cmd_ready = allocate && (want_prb == cmd_prb_end);
+        end
+        default: begin
+          cmd_ready = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  // Entry table
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      allocated <= '0;
+      zombie <= '0;
+      open_entry <= '0;
+      fill_active <= 1'b0;
+      fill_prb <= '0;
+      abort_wait <= '0;
+    end else begin
+      if (abort) begin
+        zombie <= allocated;
+        fill_active <= 1'b0;
+        abort_wait <= 2'(ABORT_WAIT);
+      end else begin
+        if (abort_wait != '0) begin
+          abort_wait <= abort_wait - 2'd1;
+        end
+
+        // Entries of ended jobs go back once their job is closed
+        for (int unsigned entry = 0; entry < CHBUF_PRBS; entry++) begin
+          if (abort_wait == '0 && zombie[entry] && !ended[entry_seq[entry]]) begin
+            allocated[entry] <= 1'b0;
+            zombie[entry] <= 1'b0;
+          end
+        end
+
+        if (chan_free_i.valid && allocated[chan_free_i.data]) begin
+          allocated[chan_free_i.data] <= 1'b0;
+          zombie[chan_free_i.data] <= 1'b0;
+        end
+
+        if (allocate) begin
+          allocated[pick_entry] <= 1'b1;
+        end
+        if (allocate && cmd_kind == CMD_OPEN) begin
+          open_entry <= pick_entry;
+        end
+
+        if (cmd_valid && cmd_kind == CMD_FILL && allocate) begin
+          fill_active <= !cmd_ready;
+          fill_prb <= want_prb + PRB_W'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (allocate) begin
+      entry_seq[pick_entry] <= cmd_job.seq;
+    end
+  end
+
+  assign chan_free_i.ready = 1'b1;
+
+  // Record output
+  tdm_elastic #(
+    .T(tdm_prb_info_t)
+  ) u_record (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(record_valid && cmd_valid),
+    .in_ready(record_ready),
+    .in_data(record),
+    .out_valid(prb_o.valid),
+    .out_ready(prb_o.ready),
+    .out_data(prb_o.data)
+  );
+
+  // Register the write, so that a read sees only registered bank state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid <= 1'b0;
+      inject_pending <= 1'b0;
+    end else begin
+      write_valid <= write_take;
+      if (write_take) begin
+        inject_pending <= inject;
+      end else if (inject) begin
+        inject_pending <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_take) begin
+      write_bank <= (cmd_kind == CMD_OPEN) ? pick_entry[0] : open_entry[0];
+      write_addr <= word_addr((cmd_kind == CMD_OPEN) ? pick_entry[CH_ENTRY_W-1:1] : open_entry[CH_ENTRY_W-1:1],
+                              CH_ADDR_W'(cmd_beat));
+      write_data <= cmd_data;
+      write_parity <= field_parity(cmd_data) ^ CH_FIELDS'(inject_pending);
+    end
+  end
+
+  // Stream writes win the bank, reads wait for a cycle without a write there
+  assign read_bank = chan_rd.entry[0];
+  assign read_addr = word_addr(chan_rd.entry[CH_ENTRY_W-1:1], chan_rd.addr);
+  assign chan_rd.gnt = rst_n && chan_rd.req && !(write_valid && write_bank == read_bank);
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    logic bank_en;
+    logic bank_we;
+    logic [CH_BANK_ADDR_W-1:0] bank_addr;
+
+    assign bank_we = write_valid && (write_bank == 1'(bank));
+    assign bank_en = bank_we || (chan_rd.gnt && read_bank == 1'(bank));
+    assign bank_addr = bank_we ? write_addr : read_addr;
+
+    tdm_ram_sp #(
+      .DEPTH(CH_BANK_WORDS),
+      .WIDTH(AXIS_IN_DATA_W),
+      .MACRO_DEPTH(256),
+      .MACRO_WIDTH(64)
+    ) u_data (
+      .clk(clk),
+      .en(bank_en),
+      .we(bank_we),
+      .addr(bank_addr),
+      .wdata(write_data),
+      .rdata(bank_rdata[bank])
+    );
+
+    tdm_ram_sp #(
+      .DEPTH(CH_BANK_WORDS),
+      .WIDTH(CH_FIELDS)
+    ) u_parity (
+      .clk(clk),
+      .en(bank_en),
+      .we(bank_we),
+      .addr(bank_addr),
+      .wdata(write_parity),
+      .rdata(bank_rparity[bank])
+    );
+  end
+
+  // Check parity and register the read word
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_q <= 1'b0;
+      chan_rd.rvalid <= 1'b0;
+    end else begin
+      read_q <= chan_rd.gnt;
+      chan_rd.rvalid <= read_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chan_rd.gnt) begin
+      read_bank_q <= read_bank;
+    end
+    if (read_q) begin
+      chan_rd.rdata <= bank_rdata[read_bank_q];
+      chan_rd.perr <= |(field_parity(bank_rdata[read_bank_q]) ^ bank_rparity[read_bank_q]);
+    end
+  end
+
+  assign busy = (|allocated) || fill_active || prb_o.valid || write_valid || read_q;
+
+endmodule
