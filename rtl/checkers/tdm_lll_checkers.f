@@ -1,0 +1,1 @@
+rtl/checkers/tdm_lll_checker.sv

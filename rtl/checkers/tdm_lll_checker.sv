@@ -1,0 +1,189 @@
+// tdm_lll invariants
+
+module tdm_lll_checker
+  import tdm_pkg::*;
+(
+  input logic                                        clk,
+  input logic                                        rst_n,
+  input logic                                        result_take,
+  input logic [LAYER_W-1:0]                          job_layers,
+  input logic [DELTA_W-1:0]                          job_delta,
+  input logic                                        lll_en,
+  input logic                                        erased,
+  input logic                                        core_capped,
+  input logic                                        core_overflow,
+  input tdm_cval_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0]  core_r_red,
+  input tdm_cint_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0]  core_t,
+  input tdm_cint_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0]  core_t_inv,
+  input logic                                        qr_valid,
+  input logic                                        qr_ready,
+  input logic                                        wr_valid,
+  input logic                                        wr_ready,
+  input logic [SADDR_W-1:0]                          wr_addr,
+  input logic [SWORD_W-1:0]                          wr_data,
+  input logic                                        wr_commit,
+  input logic                                        wr_redo,
+  input logic                                        wr_drop
+);
+
+  localparam int unsigned WR_BITS = SADDR_W + SWORD_W + 3;
+
+  logic reduced;
+  logic [LAYER_W-1:0] size;
+
+  assign size = job_layers;
+  assign reduced = lll_en && !erased;
+
+  // T times T^-1 over the used layers
+  function automatic logic inverse_ok(input tdm_cint_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] t,
+                                      input tdm_cint_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] t_inv,
+                                      input int layers);
+    for (int row = 0; row < layers; row++) begin
+      for (int col = 0; col < layers; col++) begin
+        longint sum_re;
+        longint sum_im;
+        sum_re = 0;
+        sum_im = 0;
+        for (int mid = 0; mid < layers; mid++) begin
+          sum_re += longint'(t[row][mid].re) * longint'(t_inv[mid][col].re)
+                    - longint'(t[row][mid].im) * longint'(t_inv[mid][col].im);
+          sum_im += longint'(t[row][mid].re) * longint'(t_inv[mid][col].im)
+                    + longint'(t[row][mid].im) * longint'(t_inv[mid][col].re);
+        end
+        if (sum_re != ((row == col) ? 1 : 0) || sum_im != 0) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Upper triangular with a real positive diagonal
+  function automatic logic triangular_ok(input tdm_cval_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] r,
+                                         input int layers);
+    for (int row = 0; row < layers; row++) begin
+      if (r[row][row].im != 0 || r[row][row].re <= 0) begin
+        return 1'b0;
+      end
+      for (int col = 0; col < row; col++) begin
+        if (r[row][col].re != 0 || r[row][col].im != 0) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Size reduction, allowing for the rounding of mu and of the output
+  function automatic logic size_reduced_ok(input tdm_cval_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] r,
+                                           input int layers);
+    for (int col = 1; col < layers; col++) begin
+      for (int row = 0; row < col; row++) begin
+        longint bound;
+        longint part_re;
+        longint part_im;
+        bound = 64 * longint'(r[row][row].re) + longint'(r[row][row].re) + 512;
+        part_re = 128 * longint'(r[row][col].re);
+        part_im = 128 * longint'(r[row][col].im);
+        if (part_re > bound || -part_re > bound || part_im > bound || -part_im > bound) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Lovasz condition at delta, with the same allowance
+  function automatic logic lovasz_ok(input tdm_cval_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] r,
+                                     input int layers,
+                                     input int delta);
+    for (int p = 1; p < layers; p++) begin
+      longint a_re;
+      longint a_im;
+      longint b;
+      longint c;
+      longint lhs;
+      longint rhs;
+      a_re = longint'(r[p-1][p].re);
+      a_im = longint'(r[p-1][p].im);
+      b = longint'(r[p-1][p-1].re);
+      c = longint'(r[p][p].re);
+      lhs = 65 * 100 * (a_re * a_re + a_im * a_im + c * c) + 64 * 100 * 8 * (b + c + 8);
+      rhs = 64 * longint'(delta) * b * b;
+      if (lhs < rhs) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_t_inverse : assert property (@(posedge clk) disable iff (!rst_n)
+    result_take |-> inverse_ok(core_t, core_t_inv, int'(size)))
+  else $error("T times T^-1 is not the identity");
+
+  a_triangular : assert property (@(posedge clk) disable iff (!rst_n)
+    result_take && !erased |-> triangular_ok(core_r_red, int'(size)))
+  else $error("R_red is not upper triangular with a real positive diagonal");
+
+  a_size_reduced : assert property (@(posedge clk) disable iff (!rst_n)
+    result_take && reduced && !core_capped && !core_overflow |-> size_reduced_ok(core_r_red, int'(size)))
+  else $error("R_red is not size reduced");
+
+  a_lovasz : assert property (@(posedge clk) disable iff (!rst_n)
+    result_take && reduced && !core_capped && !core_overflow
+    |-> lovasz_ok(core_r_red, int'(size), int'(job_delta)))
+  else $error("R_red fails the Lovasz condition");
+
+  a_flag_only_when_reducing : assert property (@(posedge clk) disable iff (!rst_n)
+    result_take && !reduced |-> !core_capped && !core_overflow)
+  else $error("flagged a PRB that was not reduced");
+
+  // Handshakes of both streams
+  tdm_stream_checker #(
+    .WIDTH (WR_BITS)
+  ) u_wr_stream (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .valid (wr_valid),
+    .ready (wr_ready),
+    .data  ({wr_addr, wr_data, wr_commit, wr_redo, wr_drop})
+  );
+
+  a_qr_ready_known : assert property (@(posedge clk) disable iff (!rst_n)
+    !$isunknown(qr_ready))
+  else $error("qr_i ready is unknown");
+
+  a_qr_valid_known : assert property (@(posedge clk) disable iff (!rst_n)
+    !$isunknown(qr_valid))
+  else $error("qr_i valid is unknown");
+
+  // Entry words in order, ending with a commit or a drop
+  a_commit_last : assert property (@(posedge clk) disable iff (!rst_n)
+    wr_valid && wr_commit |-> wr_addr == SADDR_W'(STATE_WORDS - 1) && !wr_drop)
+  else $error("commit not on the last word");
+
+endmodule
+
+bind tdm_lll tdm_lll_checker u_lll_checker (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .result_take   (result_take),
+  .job_layers    (held.info.job.layers),
+  .job_delta     (held.info.job.delta),
+  .lll_en        (held.info.job.lll_en),
+  .erased        (held.info.flags.erased),
+  .core_capped   (core_capped),
+  .core_overflow (core_overflow),
+  .core_r_red    (core_r_red),
+  .core_t        (core_t),
+  .core_t_inv    (core_t_inv),
+  .qr_valid      (qr_i.valid),
+  .qr_ready      (qr_i.ready),
+  .wr_valid      (state_wr.valid),
+  .wr_ready      (state_wr.ready),
+  .wr_addr       (state_wr.addr),
+  .wr_data       (state_wr.data),
+  .wr_commit     (state_wr.commit),
+  .wr_redo       (state_wr.redo),
+  .wr_drop       (state_wr.drop)
+);

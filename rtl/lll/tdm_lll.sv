@@ -1,0 +1,173 @@
+// Lattice reduction unit
+
+module tdm_lll
+  import tdm_pkg::*;
+(
+  input  logic               clk,
+  input  logic               rst_n,
+  tdm_stream_if.dst          qr_i,
+  tdm_state_wr_if.writer     state_wr,
+  tdm_ctl_if.unit            ctl
+);
+
+  // Input PRB, kept for the writer while the engine works on it
+  tdm_qr_state_t in_data;
+  // The unreduced reciprocals are not part of the state entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  tdm_qr_state_t held;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic held_valid;
+  logic in_take;
+  logic in_dead;
+  logic held_dead;
+
+  // Engine
+  logic core_idle;
+  logic core_done;
+  logic core_capped;
+  logic core_overflow;
+  logic [CAP_W-1:0] core_swaps;
+  logic [15:0] core_cycles;
+  tdm_cval_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] core_r_red;
+  tdm_cval_t [MAX_LAYERS-1:0][NUM_ANT-1:0] core_qh_red;
+  tdm_cval_t [MAX_LAYERS-1:0] core_s_red;
+  tdm_rcp_t [MAX_LAYERS-1:0] core_rcp_red;
+  tdm_cint_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] core_t;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  tdm_cint_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] core_t_inv;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic core_abandon;
+  logic result_take;
+
+  // Writer
+  logic writer_idle;
+  logic writer_committed;
+  tdm_state_hdr_t out_hdr;
+
+  // Per-PRB cycle count, read by the testbench for the performance figures
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [15:0] prb_cycles;
+  logic [CAP_W-1:0] prb_swaps;
+  logic prb_measured;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The cast gives the stream's data its type when the unit is linted alone
+  assign in_data = tdm_qr_state_t'(qr_i.data);
+  assign in_take = qr_i.valid && qr_i.ready;
+  assign in_dead = ctl.ended[in_data.info.job.seq];
+  assign held_dead = ctl.ended[held.info.job.seq];
+  assign qr_i.ready = core_idle && !held_valid;
+
+  // Take the next PRB unless its job has ended
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+    end else if (in_take && !in_dead) begin
+      held_valid <= 1'b1;
+    end else if (result_take || core_abandon) begin
+      held_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_take) begin
+      held <= in_data;
+    end
+  end
+
+  assign core_abandon = held_valid && held_dead;
+  assign result_take = held_valid && core_done && writer_idle && !held_dead;
+
+  tdm_lll_core u_core (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .start          (in_take && !in_dead),
+    .abandon        (core_abandon),
+    .release_result (result_take),
+    .enable         (in_data.info.job.lll_en && !in_data.info.flags.erased),
+    .layers         (in_data.info.job.layers),
+    .delta          (in_data.info.job.delta),
+    .cap            (in_data.info.job.swap_cap),
+    .r_in           (in_data.r),
+    .qh_in          (in_data.qh),
+    .s_in           (in_data.s),
+    .rcp_in         (in_data.rcp),
+    .idle           (core_idle),
+    .done           (core_done),
+    .capped         (core_capped),
+    .overflow       (core_overflow),
+    .swaps          (core_swaps),
+    .cycles         (core_cycles),
+    .r_red          (core_r_red),
+    .qh_red         (core_qh_red),
+    .s_red          (core_s_red),
+    .rcp_red        (core_rcp_red),
+    .t_out          (core_t),
+    .t_inv_out      (core_t_inv)
+  );
+
+  // Header with the capped flag of this unit
+  always_comb begin
+    out_hdr.info = held.info;
+    out_hdr.info.flags.capped = held.info.flags.capped || core_capped || core_overflow;
+    out_hdr.perm = held.perm;
+    out_hdr.gain = held.gain;
+  end
+
+  tdm_lll_writer u_writer (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .load       (result_take),
+    .hdr_in     (out_hdr),
+    .erased_in  (held.info.flags.erased),
+    .redo_in    (held.info.recompute),
+    .r_in       (held.r),
+    .qh_in      (held.qh),
+    .s_in       (held.s),
+    .reg_in     (held.reg_c),
+    .r_red_in   (core_r_red),
+    .qh_red_in  (core_qh_red),
+    .s_red_in   (core_s_red),
+    .rcp_red_in (core_rcp_red),
+    .t_in       (core_t),
+    .ended      (ctl.ended),
+    .idle       (writer_idle),
+    .committed  (writer_committed),
+    .wr_valid   (state_wr.valid),
+    .wr_addr    (state_wr.addr),
+    .wr_data    (state_wr.data),
+    .wr_commit  (state_wr.commit),
+    .wr_redo    (state_wr.redo),
+    .wr_drop    (state_wr.drop),
+    .wr_ready   (state_wr.ready)
+  );
+
+  // Events, counters and status
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctl.event_hit <= '0;
+      ctl.event_info <= '0;
+      ctl.prb_done <= 1'b0;
+      ctl.busy <= 1'b0;
+      prb_measured <= 1'b0;
+      prb_cycles <= '0;
+      prb_swaps <= '0;
+    end else begin
+      ctl.event_hit <= '0;
+      ctl.event_hit[EV_LLL_CAP] <= result_take && core_capped;
+      ctl.event_hit[EV_LLL_OVERFLOW] <= result_take && core_overflow;
+      if (result_take) begin
+        ctl.event_info <= {held.info.job.tag, held.info.prb};
+      end
+      ctl.prb_done <= writer_committed;
+      ctl.busy <= held_valid || !writer_idle;
+      prb_measured <= result_take;
+      if (result_take) begin
+        prb_cycles <= core_cycles;
+        prb_swaps <= core_swaps;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,187 @@
+// State entry writer
+
+module tdm_lll_writer
+  import tdm_pkg::*;
+(
+  input  logic                                          clk,
+  input  logic                                          rst_n,
+
+  input  logic                                          load,
+  input  tdm_state_hdr_t                                hdr_in,
+  input  logic                                          erased_in,
+  input  logic                                          redo_in,
+  input  tdm_cval_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0]    r_in,
+  input  tdm_cval_t [MAX_LAYERS-1:0][NUM_ANT-1:0]       qh_in,
+  input  tdm_cval_t [MAX_LAYERS-1:0]                    s_in,
+  input  logic [MAX_LAYERS-1:0][REG_W-1:0]              reg_in,
+  input  tdm_cval_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0]    r_red_in,
+  input  tdm_cval_t [MAX_LAYERS-1:0][NUM_ANT-1:0]       qh_red_in,
+  input  tdm_cval_t [MAX_LAYERS-1:0]                    s_red_in,
+  input  tdm_rcp_t [MAX_LAYERS-1:0]                     rcp_red_in,
+  input  tdm_cint_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0]    t_in,
+  input  logic [JOB_QUEUE_DEPTH-1:0]                    ended,
+
+  output logic                                          idle,
+  output logic                                          committed,
+
+  output logic                                          wr_valid,
+  output logic [SADDR_W-1:0]                            wr_addr,
+  output logic [SWORD_W-1:0]                            wr_data,
+  output logic                                          wr_commit,
+  output logic                                          wr_redo,
+  output logic                                          wr_drop,
+  input  logic                                          wr_ready
+);
+
+  localparam int unsigned GROUP_W = SADDR_W - 3;
+  localparam int unsigned HDR_PAD = HDR_WORDS * SWORD_W;
+  localparam logic [SADDR_W-1:0] LAST_ADDR = SADDR_W'(STATE_WORDS - 1);
+
+  typedef enum logic [1:0] {
+    WS_IDLE,
+    WS_SEND
+  } wstate_e;
+
+  wstate_e state;
+  logic [SADDR_W-1:0] next_addr;
+  logic sent_any;
+  logic dropping;
+  logic [SEQ_W-1:0] seq;
+  logic killed;
+  logic transferred;
+  logic advance;
+  logic [SWORD_W-1:0] next_word;
+
+  // Entry contents
+  logic [HDR_PAD-1:0] hdr_bits;
+  logic erased;
+  tdm_cval_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] r_q;
+  tdm_cval_t [MAX_LAYERS-1:0][NUM_ANT-1:0] qh_q;
+  tdm_cval_t [MAX_LAYERS-1:0] s_q;
+  logic [MAX_LAYERS-1:0][REG_W-1:0] reg_q;
+  tdm_cval_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] r_red_q;
+  tdm_cval_t [MAX_LAYERS-1:0][NUM_ANT-1:0] qh_red_q;
+  tdm_cval_t [MAX_LAYERS-1:0] s_red_q;
+  tdm_rcp_t [MAX_LAYERS-1:0] rcp_red_q;
+  tdm_cint_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] t_q;
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      hdr_bits <= HDR_PAD'(hdr_in);
+      erased <= erased_in;
+      seq <= hdr_in.info.job.seq;
+      r_q <= r_in;
+      qh_q <= qh_in;
+      s_q <= s_in;
+      reg_q <= reg_in;
+      r_red_q <= r_red_in;
+      qh_red_q <= qh_red_in;
+      s_red_q <= s_red_in;
+      rcp_red_q <= rcp_red_in;
+      t_q <= t_in;
+    end
+  end
+
+  // Word at an entry offset
+  always_comb begin
+    logic [GROUP_W-1:0] group;
+    logic [2:0] index;
+    group = next_addr[SADDR_W-1:3];
+    index = next_addr[2:0];
+    next_word = '0;
+    if (group == GROUP_W'(SA_HDR / 8)) begin
+      next_word = hdr_bits[index*SWORD_W+:SWORD_W];
+    end else if (!erased) begin
+      if (group >= GROUP_W'(SA_QH / 8) && group < GROUP_W'(SA_S / 8)) begin
+        next_word = qh_q[3'(group - GROUP_W'(SA_QH / 8))][index];
+      end else if (group == GROUP_W'(SA_S / 8)) begin
+        next_word = s_q[index];
+      end else if (group >= GROUP_W'(SA_QHRED / 8) && group < GROUP_W'(SA_SRED / 8)) begin
+        next_word = qh_red_q[3'(group - GROUP_W'(SA_QHRED / 8))][index];
+      end else if (group == GROUP_W'(SA_SRED / 8)) begin
+        next_word = s_red_q[index];
+      end else if (group >= GROUP_W'(SA_R / 8) && group < GROUP_W'(SA_RRED / 8)) begin
+        next_word = r_q[3'(group - GROUP_W'(SA_R / 8))][index];
+      end else if (group >= GROUP_W'(SA_RRED / 8) && group < GROUP_W'(SA_T / 8)) begin
+        next_word = r_red_q[3'(group - GROUP_W'(SA_RRED / 8))][index];
+      end else if (group >= GROUP_W'(SA_T / 8) && group < GROUP_W'(SA_RCP_RED / 8)) begin
+        next_word = SWORD_W'(t_q[3'(group - GROUP_W'(SA_T / 8))][index]);
+      end else if (group == GROUP_W'(SA_RCP_RED / 8)) begin
+        next_word = SWORD_W'(rcp_red_q[index]);
+      end else if (group == GROUP_W'(SA_REG / 8)) begin
+        next_word = SWORD_W'(reg_q[index]);
+      end
+    end
+  end
+
+  assign killed = ended[seq];
+  assign transferred = wr_valid && wr_ready;
+  assign advance = !wr_valid || wr_ready;
+
+  // Word sequencer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= WS_IDLE;
+      wr_valid <= 1'b0;
+      wr_commit <= 1'b0;
+      wr_drop <= 1'b0;
+      wr_redo <= 1'b0;
+      wr_addr <= '0;
+      wr_data <= '0;
+      next_addr <= '0;
+      sent_any <= 1'b0;
+      dropping <= 1'b0;
+      committed <= 1'b0;
+    end else begin
+      committed <= 1'b0;
+      case (state)
+        WS_IDLE: begin
+          if (load) begin
+            state <= WS_SEND;
+            next_addr <= '0;
+            sent_any <= 1'b0;
+            dropping <= 1'b0;
+            wr_redo <= redo_in;
+          end
+        end
+
+        WS_SEND: begin
+          sent_any <= sent_any || transferred;
+          if (transferred && (wr_commit || wr_drop)) begin
+            wr_valid <= 1'b0;
+            wr_commit <= 1'b0;
+            wr_drop <= 1'b0;
+            committed <= wr_commit;
+            state <= WS_IDLE;
+          end else if (advance) begin
+            if (killed || dropping) begin
+              // Abandon the entry, with a drop word only if part of it reached the buffer
+              dropping <= 1'b1;
+              if (sent_any || transferred) begin
+                wr_valid <= 1'b1;
+                wr_drop <= 1'b1;
+                wr_commit <= 1'b0;
+                wr_addr <= '0;
+                wr_data <= '0;
+              end else begin
+                wr_valid <= 1'b0;
+                state <= WS_IDLE;
+              end
+            end else begin
+              wr_valid <= 1'b1;
+              wr_addr <= next_addr;
+              wr_data <= next_word;
+              wr_commit <= next_addr == LAST_ADDR;
+              next_addr <= next_addr + SADDR_W'(1);
+            end
+          end
+        end
+
+        default: state <= WS_IDLE;
+      endcase
+    end
+  end
+
+  assign idle = state == WS_IDLE;
+
+endmodule
