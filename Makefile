@@ -47,7 +47,7 @@ sim_files = $(if $(filter tdm_top,$(1)),-f rtl/tdm_sim.f,$(call shipped_files,$(
 LINT_PARAMS_tdm_ram_sp_macros := -GDEPTH=600 -GWIDTH=70 -GMACRO_DEPTH=256 -GMACRO_WIDTH=64
 ELAB_PARAMS_tdm_ram_sp_macros := $(patsubst -G%,--param %,$(LINT_PARAMS_tdm_ram_sp_macros))
 
-.PHONY: all ci lint lint-run test elab elab-run tools clean check-units
+.PHONY: all ci lint lint-run test test-list elab elab-run tools clean check-units
 
 all: ci
 
