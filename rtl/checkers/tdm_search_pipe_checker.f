@@ -1,0 +1,2 @@
+rtl/checkers/tdm_search_stage_checker.sv
+rtl/checkers/tdm_search_pipe_checker.sv

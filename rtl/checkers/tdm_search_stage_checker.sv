@@ -1,0 +1,61 @@
+// Search stage checker
+
+module tdm_search_stage_checker (
+  input logic       clk,
+  input logic       rst_n,
+  input logic       start,
+  input logic       work,
+  input logic       needs_bank,
+  input logic [1:0] bank_valid,
+  input logic       bank,
+  input logic       list_valid,
+  input logic       list_last,
+  input logic       result_in_ready,
+  input logic [3:0] result_count,
+  input logic [3:0] gather_count,
+  input logic       gather_work
+);
+
+  // Work and held tokens use a loaded bank
+  a_bank_valid : assert property (@(posedge clk) disable iff (!rst_n)
+    start && needs_bank |-> bank_valid[bank])
+  else $error("token started on bank %0d, which is not loaded", bank);
+
+  a_work_needs_bank : assert property (@(posedge clk) disable iff (!rst_n)
+    start && work |-> needs_bank)
+  else $error("erased or marker token started work");
+
+  // One final list per RE, and room for it
+  a_list_last : assert property (@(posedge clk) disable iff (!rst_n)
+    list_valid |-> list_last)
+  else $error("selection network left more than one list for an RE");
+
+  a_result_room : assert property (@(posedge clk) disable iff (!rst_n)
+    list_valid |-> result_in_ready)
+  else $error("final list lost, result queue full");
+
+  a_result_behind_gather : assert property (@(posedge clk) disable iff (!rst_n)
+    result_count <= gather_count)
+  else $error("more final lists than started REs");
+
+  a_gather_pairs : assert property (@(posedge clk) disable iff (!rst_n)
+    gather_work |-> result_count != '0 && gather_count != '0)
+  else $error("gather without a final list");
+
+endmodule
+
+bind tdm_search_stage tdm_search_stage_checker u_search_stage_checker (
+  .clk(clk),
+  .rst_n(rst_n),
+  .start(start),
+  .work(work),
+  .needs_bank(needs_bank),
+  .bank_valid(bank_valid),
+  .bank(in_tok.flags.bank),
+  .list_valid(list_valid),
+  .list_last(list_last),
+  .result_in_ready(result_in_ready),
+  .result_count(result_count),
+  .gather_count(gather_count),
+  .gather_work(gather_work)
+);

@@ -1,0 +1,37 @@
+// Search stage helpers
+
+package tdm_search_pkg;
+
+  localparam int unsigned RANK_W = $clog2(tdm_pkg::MAX_CHILDREN);
+  localparam int unsigned B_W = 20;
+  localparam int unsigned X0_W = tdm_pkg::SYM_W + 1;
+  localparam logic signed [X0_W+1:0] SYM_HIGH = (X0_W + 2)'(2 ** (tdm_pkg::SYM_W - 1) - 1);
+  localparam logic signed [X0_W+1:0] SYM_LOW = -(X0_W + 2)'(2 ** (tdm_pkg::SYM_W - 1));
+
+  // Schnorr-Euchner offset of child rank t: 0, +1, -1, +2, -2 ... toward dir first
+  function automatic logic signed [3:0] child_offset(logic [RANK_W-1:0] rank, logic dir);
+    logic [3:0] half;
+    logic signed [3:0] step;
+    half = (4'(rank) + 4'(rank[0])) >> 1;
+    step = rank[0] ? $signed(half) : -$signed(half);
+    return dir ? step : -step;
+  endfunction
+
+  // Child symbol, saturated to the symbol width
+  function automatic logic signed [tdm_pkg::SYM_W-1:0] child_symbol(
+    logic signed [X0_W-1:0] x0,
+    logic [RANK_W-1:0] rank,
+    logic dir
+  );
+    logic signed [X0_W+1:0] wide;
+    wide = (X0_W + 2)'(x0) + (X0_W + 2)'(child_offset(rank, dir));
+    if (wide > SYM_HIGH) begin
+      return {1'b0, {(tdm_pkg::SYM_W - 1) {1'b1}}};
+    end
+    if (wide < SYM_LOW) begin
+      return {1'b1, {(tdm_pkg::SYM_W - 1) {1'b0}}};
+    end
+    return tdm_pkg::SYM_W'(wide);
+  endfunction
+
+endpackage

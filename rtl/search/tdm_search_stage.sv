@@ -1,0 +1,593 @@
+// K-best search stage
+
+module tdm_search_stage #(
+  parameter int unsigned LEVEL = 0,
+  parameter int unsigned LEVELS = tdm_pkg::NUM_LEVELS,
+  parameter int unsigned M_MAX = tdm_pkg::MAX_M
+) (
+  input  logic                         clk,
+  input  logic                         rst_n,
+  input  logic                         in_valid,
+  output logic                         in_ready,
+  input  tdm_pkg::tdm_tok_t            in_tok,
+  output logic                         out_valid,
+  input  logic                         out_ready,
+  output tdm_pkg::tdm_tok_t            out_tok,
+  input  logic                         load_valid,
+  input  logic                         load_bank,
+  input  logic [3:0]                   load_level,
+  input  logic [tdm_pkg::SADDR_W-1:0]  load_addr,
+  input  logic [tdm_pkg::SWORD_W-1:0]  load_data,
+  input  logic                         load_set_valid,
+  input  logic                         load_set_erase,
+  output logic [1:0]                   bank_free,
+  input  logic [tdm_pkg::WDOG_W-1:0]   watchdog_limit,
+  output logic                         watchdog_hit
+);
+
+  import tdm_pkg::*;
+  import tdm_search_pkg::*;
+
+  localparam int unsigned ROW = LEVEL / 2;
+  localparam int unsigned COLS = LEVELS / 2;
+  localparam int unsigned LANES = 2;
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned CTX_DEPTH = 16;
+  localparam int unsigned RES_DEPTH = 8;
+  localparam int unsigned LAST_W = 6;
+  localparam int unsigned ROW_W = VAL_W + 1;
+  localparam int unsigned INDEX_W = (M_MAX > 1) ? $clog2(M_MAX) : 1;
+  localparam int unsigned POS_W = $clog2(M_MAX * MAX_CHILDREN);
+  localparam int unsigned CAND_W = $clog2(M_MAX * MAX_CHILDREN + 1);
+  localparam int unsigned ELEM_W = 1 + MET_W + POS_W + INDEX_W + RANK_W;
+  localparam int unsigned ROWS = MAX_CHILDREN;
+  localparam logic [SADDR_W-1:0] ROW_ADDR = SADDR_W'(SA_RRED + MAX_LAYERS * ROW);
+  localparam logic [SADDR_W-1:0] RCP_ADDR = SADDR_W'(SA_RCP_RED + ROW);
+
+  typedef logic [M_MAX-1:0][ELEM_W-1:0] list_t;
+
+  typedef struct packed {
+    logic signed [M_MAX-1:0][X0_W-1:0] x0;
+    logic [M_MAX-1:0] dir;
+    logic [CAND_W-1:0] evaluated;
+    logic cut;
+    logic [M_W-1:0] m;
+  } gather_t;
+
+  typedef struct packed {
+    logic work;
+    tdm_tok_t tok;
+  } ctx_t;
+
+  // Levels in use, 2L, clipped to the instance
+  function automatic logic [4:0] top_levels(logic [LAYER_W-1:0] layers);
+    logic [5:0] doubled;
+    doubled = 6'(layers) << 1;
+    return (doubled > 6'(LEVELS)) ? 5'(LEVELS) : 5'(doubled);
+  endfunction
+
+  // Coefficient banks
+  tdm_cval_t [1:0][COLS-1:0] bank_row;
+  tdm_rcp_t [1:0] bank_rcp;
+  logic [1:0] bank_valid;
+  logic [1:0] bank_erase;
+  logic [1:0][LAST_W-1:0] last_inside;
+  logic load_here;
+
+  assign load_here = (load_level == 4'(LEVEL));
+
+  always_ff @(posedge clk) begin
+    if (load_valid && load_here) begin
+      for (int unsigned col = 0; col < COLS; col++) begin
+        if (load_addr == ROW_ADDR + SADDR_W'(col)) begin
+          bank_row[load_bank][col] <= load_data;
+        end
+      end
+      if (load_addr == RCP_ADDR) begin
+        bank_rcp[load_bank] <= load_data[$bits(tdm_rcp_t)-1:0];
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank_free
+    assign bank_free[bank] = !bank_valid[bank] && (last_inside[bank] == '0);
+  end
+
+  // Token at the input
+  logic [4:0] two_l;
+  logic used;
+  logic root;
+  logic needs_bank;
+  logic bank_ok;
+  logic erase_now;
+  logic work;
+  logic [M_W-1:0] survivors;
+  logic [M_W-1:0] m_eff;
+  logic [M_W-1:0] pair;
+  logic [M_W-1:0] last_pair;
+  logic [2:0] widest;
+  logic [M_W-1:0] children;
+  logic [SLOT_W-1:0] alloc_ptr;
+  logic [SLOT_W-1:0] active_slot;
+  logic [SLOTS-1:0] slot_busy;
+  logic ctx_in_ready;
+  logic start;
+  logic issue;
+  logic pop;
+  tdm_tok_t ctx_tok;
+
+  assign two_l = top_levels(in_tok.job.layers);
+  assign used = 5'(LEVEL) < two_l;
+  assign root = 5'(LEVEL + 1) == two_l;
+  assign needs_bank = !in_tok.flags.erased && !in_tok.flags.marker;
+  assign bank_ok = !needs_bank || bank_valid[in_tok.flags.bank];
+  assign erase_now = needs_bank && bank_erase[in_tok.flags.bank];
+  assign work = needs_bank && !bank_erase[in_tok.flags.bank] && used;
+
+  always_comb begin
+    if (root || in_tok.count == '0) begin
+      survivors = M_W'(1);
+    end else if (in_tok.count > M_W'(M_MAX)) begin
+      survivors = M_W'(M_MAX);
+    end else begin
+      survivors = in_tok.count;
+    end
+    if (in_tok.job.m == '0) begin
+      m_eff = M_W'(1);
+    end else if (in_tok.job.m > M_W'(M_MAX)) begin
+      m_eff = M_W'(M_MAX);
+    end else begin
+      m_eff = in_tok.job.m;
+    end
+    widest = '0;
+    for (int unsigned layer = 0; layer < MAX_LAYERS; layer++) begin
+      if (LAYER_W'(layer) < in_tok.job.layers && mod_half_bits(in_tok.job.mods[layer]) > widest) begin
+        widest = mod_half_bits(in_tok.job.mods[layer]);
+      end
+    end
+    children = (widest >= 3'd3) ? M_W'(MAX_CHILDREN) : M_W'(1) << widest;
+  end
+
+  assign last_pair = (survivors - 1'b1) >> 1;
+
+  // Start a token when its bank, a context entry and for work a slot are free; pairs follow
+  assign start = in_valid && (pair == '0) && bank_ok && ctx_in_ready && (!work || !slot_busy[alloc_ptr]);
+  assign issue = work && ((pair != '0) || start);
+  assign pop = work ? (issue && pair == last_pair) : start;
+  assign in_ready = pop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pair <= '0;
+      alloc_ptr <= '0;
+    end else begin
+      if (issue) begin
+        pair <= (pair == last_pair) ? '0 : pair + 1'b1;
+      end
+      if (start && work) begin
+        alloc_ptr <= alloc_ptr + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      active_slot <= alloc_ptr;
+    end
+  end
+
+  always_comb begin
+    ctx_tok = in_tok;
+    if (erase_now) begin
+      ctx_tok.flags.erased = 1'b1;
+    end
+  end
+
+  // Bank valid bits drop when the PRB's last token enters and the bank frees once it has left
+  logic out_last_leaves;
+
+  assign out_last_leaves = out_valid && out_ready && out_tok.flags.last_of_prb;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_valid <= '0;
+      bank_erase <= '0;
+      last_inside <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        logic enters;
+        logic leaves;
+        enters = pop && in_tok.flags.last_of_prb && (in_tok.flags.bank == 1'(bank));
+        leaves = out_last_leaves && (out_tok.flags.bank == 1'(bank));
+        if (load_set_valid && load_here && (load_bank == 1'(bank))) begin
+          bank_valid[bank] <= 1'b1;
+          bank_erase[bank] <= load_set_erase;
+        end else if (enters) begin
+          bank_valid[bank] <= 1'b0;
+        end
+        if (enters && !leaves) begin
+          last_inside[bank] <= last_inside[bank] + 1'b1;
+        end else if (leaves && !enters) begin
+          last_inside[bank] <= last_inside[bank] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Context queue
+  logic ctx_out_valid;
+  logic ctx_out_ready;
+  ctx_t ctx_in;
+  ctx_t ctx_out;
+
+  assign ctx_in.work = work;
+  assign ctx_in.tok = ctx_tok;
+
+  tdm_search_ctx #(
+    .WIDTH($bits(ctx_t)),
+    .DEPTH(CTX_DEPTH)
+  ) u_ctx (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(start),
+    .in_ready(ctx_in_ready),
+    .in_data(ctx_in),
+    .out_valid(ctx_out_valid),
+    .out_ready(ctx_out_ready),
+    .out_data(ctx_out)
+  );
+
+  // Real row of this level
+  logic signed [LEVELS-1:0][ROW_W-1:0] row;
+  tdm_cval_t [COLS-1:0] row_words;
+
+  assign row_words = bank_row[in_tok.flags.bank];
+
+  always_comb begin
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      if (level <= LEVEL) begin
+        row[level] = '0;
+      end else if ((LEVEL % 2) == (level % 2)) begin
+        row[level] = ROW_W'(row_words[level/2].re);
+      end else if ((LEVEL % 2) == 0) begin
+        row[level] = -ROW_W'(row_words[level/2].im);
+      end else begin
+        row[level] = ROW_W'(row_words[level/2].im);
+      end
+    end
+  end
+
+  // Survivor pair for the centre unit
+  logic [LANES-1:0] lane_valid;
+  logic [LANES-1:0][INDEX_W-1:0] lane_index;
+  logic signed [LANES-1:0][LEVELS-1:0][SYM_W-1:0] lane_sym;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      logic [M_W-1:0] survivor;
+      survivor = M_W'(pair << 1) + M_W'(lane);
+      lane_valid[lane] = issue && (survivor < survivors);
+      lane_index[lane] = INDEX_W'(survivor);
+      for (int unsigned level = 0; level < LEVELS; level++) begin
+        lane_sym[lane][level] = (root || survivor >= M_W'(M_MAX)) ? '0
+                              : in_tok.sym[INDEX_W'(survivor)][level];
+      end
+    end
+  end
+
+  logic centre_valid;
+  logic [LANES-1:0] centre_lane_valid;
+  logic [LANES-1:0][INDEX_W-1:0] centre_index;
+  logic [SLOT_W-1:0] centre_slot;
+  logic centre_last;
+  logic signed [LANES-1:0][B_W-1:0] centre_b;
+  logic signed [LANES-1:0][X0_W-1:0] centre_x0;
+  logic [LANES-1:0] centre_dir;
+
+  tdm_search_centre #(
+    .LEVEL(LEVEL),
+    .LEVELS(LEVELS),
+    .LANES(LANES),
+    .INDEX_W(INDEX_W),
+    .SLOT_W(SLOT_W)
+  ) u_centre (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(issue),
+    .in_lane_valid(lane_valid),
+    .in_index(lane_index),
+    .in_slot((pair == '0) ? alloc_ptr : active_slot),
+    .in_last(pair == last_pair),
+    .in_sym(lane_sym),
+    .in_row(row),
+    .in_yred(in_tok.yred[LEVEL]),
+    .in_rcp(bank_rcp[in_tok.flags.bank]),
+    .out_valid(centre_valid),
+    .out_lane_valid(centre_lane_valid),
+    .out_index(centre_index),
+    .out_slot(centre_slot),
+    .out_last(centre_last),
+    .out_b(centre_b),
+    .out_x0(centre_x0),
+    .out_dir(centre_dir)
+  );
+
+  // Child counts; their latency is below the centre's, so counts land first
+  logic [M_MAX-1:0][MET_W-1:0] start_pm;
+  logic count_valid;
+  logic [SLOT_W-1:0] count_slot;
+  logic [ROWS:1][CAND_W-1:0] count_base;
+  logic [CAND_W-1:0] count_evaluated;
+  logic [M_W-1:0] count_batches;
+  logic count_cut;
+
+  always_comb begin
+    for (int unsigned index = 0; index < M_MAX; index++) begin
+      start_pm[index] = (root || M_W'(index) >= survivors) ? '0 : in_tok.metric[index];
+    end
+  end
+
+  tdm_search_count #(
+    .LEVEL(LEVEL),
+    .M_MAX(M_MAX),
+    .SLOT_W(SLOT_W)
+  ) u_count (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(start && work),
+    .in_slot(alloc_ptr),
+    .in_pm(start_pm),
+    .in_survivors(survivors),
+    .in_layers(in_tok.job.layers),
+    .in_children(children),
+    .in_m(m_eff),
+    .in_c_eff(in_tok.c_eff),
+    .in_adaptive(in_tok.job.adaptive_en),
+    .in_root(root),
+    .watchdog_limit(watchdog_limit),
+    .out_valid(count_valid),
+    .out_slot(count_slot),
+    .out_base(count_base),
+    .out_evaluated(count_evaluated),
+    .out_batches(count_batches),
+    .out_cut(count_cut)
+  );
+
+  // Slot table
+  logic signed [SLOTS-1:0][M_MAX-1:0][B_W-1:0] slot_b;
+  logic signed [SLOTS-1:0][M_MAX-1:0][X0_W-1:0] slot_x0;
+  logic [SLOTS-1:0][M_MAX-1:0] slot_dir;
+  logic [SLOTS-1:0][M_MAX-1:0][MET_W-1:0] slot_pm;
+  logic signed [SLOTS-1:0][VAL_W-1:0] slot_diag;
+  logic [SLOTS-1:0][M_W-1:0] slot_m;
+  logic [SLOTS-1:0][ROWS:1][CAND_W-1:0] slot_base;
+  logic [SLOTS-1:0][CAND_W-1:0] slot_evaluated;
+  logic [SLOTS-1:0][M_W-1:0] slot_batches;
+  logic [SLOTS-1:0] slot_cut;
+  logic [SLOTS-1:0] slot_centred;
+  logic [SLOTS-1:0] slot_counted;
+  logic [SLOT_W-1:0] enum_ptr;
+  logic enum_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_busy <= '0;
+      slot_centred <= '0;
+      slot_counted <= '0;
+      enum_ptr <= '0;
+    end else begin
+      if (start && work) begin
+        slot_busy[alloc_ptr] <= 1'b1;
+        slot_centred[alloc_ptr] <= 1'b0;
+        slot_counted[alloc_ptr] <= 1'b0;
+      end
+      if (centre_valid && centre_last) begin
+        slot_centred[centre_slot] <= 1'b1;
+      end
+      if (count_valid) begin
+        slot_counted[count_slot] <= 1'b1;
+      end
+      if (enum_start) begin
+        slot_busy[enum_ptr] <= 1'b0;
+        enum_ptr <= enum_ptr + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    // Clear the parents of a new RE, so that unused survivors carry zeros rather than stale data
+    if (start && work) begin
+      slot_b[alloc_ptr] <= '0;
+      slot_x0[alloc_ptr] <= '0;
+      slot_dir[alloc_ptr] <= '0;
+      slot_pm[alloc_ptr] <= start_pm;
+      slot_diag[alloc_ptr] <= row_words[ROW].re;
+      slot_m[alloc_ptr] <= m_eff;
+    end
+    if (centre_valid) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (centre_lane_valid[lane]) begin
+          slot_b[centre_slot][centre_index[lane]] <= centre_b[lane];
+          slot_x0[centre_slot][centre_index[lane]] <= centre_x0[lane];
+          slot_dir[centre_slot][centre_index[lane]] <= centre_dir[lane];
+        end
+      end
+    end
+    if (count_valid) begin
+      slot_base[count_slot] <= count_base;
+      slot_evaluated[count_slot] <= count_evaluated;
+      slot_batches[count_slot] <= count_batches;
+      slot_cut[count_slot] <= count_cut;
+    end
+  end
+
+  // Enumerator start, limited by the room left in the result queue
+  logic expand_can_start;
+  logic gather_work;
+  logic gather_in_ready;
+  gather_t gather_in;
+
+  // An RE holds a gather entry from its start to its output, so a free entry also
+  // guarantees room for its final list in the result queue
+  assign enum_start = slot_busy[enum_ptr] && slot_centred[enum_ptr] && slot_counted[enum_ptr]
+                   && expand_can_start && gather_in_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watchdog_hit <= 1'b0;
+    end else begin
+      watchdog_hit <= enum_start && slot_cut[enum_ptr];
+    end
+  end
+
+  logic batch_valid;
+  logic batch_last;
+  logic [BATCH-1:0][ELEM_W-1:0] batch_elems;
+
+  tdm_search_expand #(
+    .M_MAX(M_MAX)
+  ) u_expand (
+    .clk(clk),
+    .rst_n(rst_n),
+    .can_start(expand_can_start),
+    .start(enum_start),
+    .start_b(slot_b[enum_ptr]),
+    .start_x0(slot_x0[enum_ptr]),
+    .start_dir(slot_dir[enum_ptr]),
+    .start_pm(slot_pm[enum_ptr]),
+    .start_base(slot_base[enum_ptr]),
+    .start_evaluated(slot_evaluated[enum_ptr]),
+    .start_batches(slot_batches[enum_ptr]),
+    .start_diag(slot_diag[enum_ptr]),
+    .out_valid(batch_valid),
+    .out_last(batch_last),
+    .out_elems(batch_elems)
+  );
+
+  // Selection network
+  logic list_valid;
+  list_t list_elems;
+
+  // The bound checker alone reads these
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic list_last;
+  logic result_in_ready;
+  logic [$clog2(RES_DEPTH+1)-1:0] result_count;
+  logic [$clog2(RES_DEPTH+1)-1:0] gather_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tdm_search_select #(
+    .ELEM_W(ELEM_W),
+    .M_MAX(M_MAX)
+  ) u_select (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(batch_valid),
+    .in_last(batch_last),
+    .in_elems(batch_elems),
+    .out_valid(list_valid),
+    .out_last(list_last),
+    .out_elems(list_elems)
+  );
+
+  // Final lists and the parent data of each RE, in RE order
+  logic result_valid;
+  list_t result;
+  logic gather_valid;
+  gather_t gather_info;
+
+  tdm_fifo #(
+    .T(list_t),
+    .DEPTH(RES_DEPTH)
+  ) u_result (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(list_valid),
+    .in_ready(result_in_ready),
+    .in_data(list_elems),
+    .out_valid(result_valid),
+    .out_ready(gather_work),
+    .out_data(result),
+    .count(result_count)
+  );
+
+  assign gather_in.x0 = slot_x0[enum_ptr];
+  assign gather_in.dir = slot_dir[enum_ptr];
+  assign gather_in.evaluated = slot_evaluated[enum_ptr];
+  assign gather_in.cut = slot_cut[enum_ptr];
+  assign gather_in.m = slot_m[enum_ptr];
+
+  tdm_fifo #(
+    .T(gather_t),
+    .DEPTH(RES_DEPTH)
+  ) u_gather (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(enum_start),
+    .in_ready(gather_in_ready),
+    .in_data(gather_in),
+    .out_valid(gather_valid),
+    .out_ready(gather_work),
+    .out_data(gather_info),
+    .count(gather_count)
+  );
+
+  // Gather the survivors from the parent list
+  logic gather_go;
+  logic out_free;
+  logic [M_W-1:0] kept;
+  logic gather_root;
+  tdm_tok_t gathered;
+
+  assign out_free = !out_valid || out_ready;
+  assign gather_go = ctx_out_valid && out_free && (!ctx_out.work || (result_valid && gather_valid));
+  assign gather_work = gather_go && ctx_out.work;
+  assign ctx_out_ready = gather_go;
+  assign gather_root = (top_levels(ctx_out.tok.job.layers) == 5'(LEVEL + 1));
+  assign kept = (CAND_W'(gather_info.m) > gather_info.evaluated) ? M_W'(gather_info.evaluated)
+                                                                 : gather_info.m;
+
+  always_comb begin
+    logic [INDEX_W-1:0] parent;
+    logic [RANK_W-1:0] rank;
+    rank = '0;
+    parent = '0;
+    gathered = ctx_out.tok;
+    if (ctx_out.work) begin
+      gathered.count = kept;
+      gathered.flags.watchdog = ctx_out.tok.flags.watchdog || gather_info.cut;
+      for (int unsigned entry = 0; entry < MAX_M; entry++) begin
+        gathered.metric[entry] = '0;
+        gathered.sym[entry] = '0;
+        rank = '0;
+        parent = '0;
+        if (entry < M_MAX && M_W'(entry) < kept) begin
+          rank = result[entry][RANK_W-1:0];
+          parent = result[entry][RANK_W+:INDEX_W];
+          gathered.metric[entry] = result[entry][RANK_W+INDEX_W+POS_W+:MET_W];
+          for (int unsigned level = LEVEL + 1; level < NUM_LEVELS; level++) begin
+            gathered.sym[entry][level] = gather_root ? '0 : ctx_out.tok.sym[parent][level];
+          end
+          gathered.sym[entry][LEVEL] = child_symbol($signed(gather_info.x0[parent]), rank,
+                                                    gather_info.dir[parent]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else if (out_free) begin
+      out_valid <= gather_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gather_go) begin
+      out_tok <= gathered;
+    end
+  end
+
+endmodule
