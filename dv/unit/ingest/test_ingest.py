@@ -60,12 +60,6 @@ class Env:
         self.dut = dut
         self.rng = random.Random(seed)
         self.log = dut._log
-        self.ch_src = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_ch"), dut.clk, dut.rst_n,
-                                      reset_active_level=False)
-        self.re_src = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_re"), dut.clk, dut.rst_n,
-                                      reset_active_level=False)
-        self.ch_src.log.setLevel("WARNING")
-        self.re_src.log.setLevel("WARNING")
         self.prb_ready_rate = 0.7
         self.re_ready_rate = 0.7
         self.read_gap_rate = 0.2
@@ -91,6 +85,7 @@ class Env:
         self.abort_now = False
         self.inject_now = 0
         self.reset_transfers = 0
+        self.first_beat_cycle = None
         self.reader = None
         self.request_up = False
         self.free_queue = []
@@ -102,10 +97,17 @@ class Env:
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
         for name in ("job_valid", "job_data", "prb_ready", "chan_req", "chan_entry", "chan_addr",
                      "free_valid", "free_data", "re_ready", "ctl_abort", "inject", "ended",
-                     "queue_valid", "queue_tag"):
+                     "queue_valid", "queue_tag", "s_axis_ch_tvalid", "s_axis_re_tvalid"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
-        await ClockCycles(dut.clk, 5)
+        await ClockCycles(dut.clk, 2)
+
+        # Sources keep offering beats through a reset, so that a beat can wait for the first cycle after it
+        self.ch_src = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_ch"), dut.clk)
+        self.re_src = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_re"), dut.clk)
+        self.ch_src.log.setLevel("WARNING")
+        self.re_src.log.setLevel("WARNING")
+        await ClockCycles(dut.clk, 3)
         dut.rst_n.value = 1
         cocotb.start_soon(self.run_cycles())
 
@@ -140,6 +142,11 @@ class Env:
         if self.abort_now:
             self.ended |= {job.seq for job in self.started if job.seq not in self.closed}
             self.log.info("abort, ended jobs %s", sorted(self.ended))
+
+            # The front end returns no entry of an ended job, and tdm_qr stops reading one
+            self.free_queue = [item for item in self.free_queue if item[2] not in self.ended]
+            self.records_to_read = [record for record in self.records_to_read
+                                    if record["seq"] not in self.ended]
         dut.ctl_abort.value = int(self.abort_now)
         self.abort_now = False
         dut.inject.value = self.inject_now
@@ -183,6 +190,8 @@ class Env:
             if int(dut.s_axis_ch_tready.value) or int(dut.s_axis_re_tready.value):
                 self.reset_transfers += 1
             return
+        if int(dut.s_axis_ch_tvalid.value) and int(dut.s_axis_ch_tready.value) and self.first_beat_cycle is None:
+            self.first_beat_cycle = self.cycle
         if int(dut.job_valid.value) and int(dut.job_ready.value):
             self.transfers["job"] = True
         if int(dut.prb_valid.value) and int(dut.prb_ready.value):
@@ -214,8 +223,10 @@ class Env:
             record = unpack(PRB_INFO_FIELDS, transfers["prb"])
             record.update(unpack(JOB_FIELDS, record.pop("job")))
             self.records.append(record)
-            if record["erased"] or record["seq"] in self.ended:
-                self.free_later(record["chan_entry"])
+            if record["seq"] in self.ended:
+                pass
+            elif record["erased"]:
+                self.free_later(record["chan_entry"], record["seq"])
             else:
                 self.records_to_read.append(record)
         if "gnt" in transfers:
@@ -229,7 +240,8 @@ class Env:
             if len(self.reader["data"]) == CH_BEATS:
                 record = self.reader["record"]
                 self.read_words.append((record["seq"], record["prb"], self.reader["data"]))
-                self.free_later(record["chan_entry"])
+                if record["seq"] not in self.ended:
+                    self.free_later(record["chan_entry"], record["seq"])
                 self.reader = None
         if "free" in transfers:
             self.free_queue.pop(0)
@@ -243,9 +255,9 @@ class Env:
             if len(self.tokens) % 1000 == 0:
                 self.log.info("%d RE tokens out", len(self.tokens))
 
-    def free_later(self, entry):
+    def free_later(self, entry, seq):
         low, high = self.free_delay
-        self.free_queue.append((self.cycle + self.rng.randint(low, high), entry))
+        self.free_queue.append((self.cycle + self.rng.randint(low, high), entry, seq))
         self.free_queue.sort(key=lambda item: item[0])
 
     async def wait_idle(self, expected_tokens, expected_records, limit=TIMEOUT_CYCLES):
@@ -441,3 +453,201 @@ async def test_framing_channel(dut, kind):
 async def test_framing_re(dut, kind):
     """A framing fault on the RE stream (DR-06, DR-07, review case 3)."""
     await framing_case(dut, "re", kind, 200 + FAULTS.index(kind))
+
+
+@cocotb.test()
+async def test_parity_injection(dut):
+    """A flipped parity bit in each buffer: one channel word read with perr, one RE erased."""
+    env = await make_env(dut, 31)
+    rng = random.Random(32)
+    jobs = [env.new_job(0x60, 40, 3)]
+    ch_beats = job_beats(rng, jobs[0], CH_BEATS)
+    re_beats = job_beats(rng, jobs[0], PRB_BEATS_RE)
+    for job in jobs:
+        env.push(job)
+    ch_result = apply_rules(jobs, ch_beats, CH_BEATS)
+    re_result = apply_rules(jobs, re_beats, PRB_BEATS_RE)
+    cocotb.start_soon(env.send(env.ch_src, ch_beats))
+    cocotb.start_soon(env.send(env.re_src, re_beats))
+
+    # One injection into each buffer while the streams are in the middle of the job
+    await ClockCycles(dut.clk, 40)
+    env.inject_now = 1
+    await ClockCycles(dut.clk, 400)
+    env.inject_now = 2
+    dut._log.info("parity flip requested on the channel buffer, then on the RE buffer")
+    await env.wait_idle(len(re_result.prbs) * RE_PER_PRB, len(ch_result.prbs))
+
+    assert len(env.parity_hits) == 1, f"{len(env.parity_hits)} channel words read with perr, expected 1"
+    compare_records(env, ch_result)
+    expected = expected_tokens(re_result)
+    hit = [index for index, (token, want) in enumerate(zip(env.tokens, expected))
+           if token["erased"] != want["erased"]]
+    assert len(hit) == 1, f"{len(hit)} REs erased by parity, expected 1"
+    compare_tokens(env, re_result, ignore_erased=frozenset(hit))
+    token = env.tokens[hit[0]]
+    assert token["erased"] == 1 and token["y"] == 0, "parity-hit RE still carries data"
+    assert env.events[EV_PARITY_RE] == 1, f"{env.events[EV_PARITY_RE]} RE parity events, expected 1"
+    assert env.event_infos[EV_PARITY_RE][0] == (token["tag"] << 9 | token["prb"]), "wrong parity event info"
+    dut._log.info("channel word %s read with perr, RE %d of PRB %d erased with its event",
+                  env.parity_hits[0], token["re_idx"], token["prb"])
+
+
+@cocotb.test()
+async def test_bank_arbitration(dut):
+    """Reads of one bank meet stream writes to the same bank and wait (review case 1)."""
+    env = await make_env(dut, 41)
+    env.prb_ready_rate = 1.0
+    env.read_gap_rate = 0.0
+    env.re_ready_rate = 1.0
+    # Each entry returns about two PRB reads later, so the stream refills a bank that is being read
+    env.free_delay = (60, 75)
+    rng = random.Random(42)
+    jobs = [env.new_job(0x70, 0, 24)]
+    ch_beats = job_beats(rng, jobs[0], CH_BEATS)
+    re_beats = job_beats(rng, jobs[0], PRB_BEATS_RE)
+    ch_result, re_result = await run_clean_jobs(env, jobs, ch_beats, re_beats)
+    compare_records(env, ch_result)
+    compare_tokens(env, re_result)
+    dut._log.info("%d read requests waited for a stream write, all %d PRBs read back intact",
+                  env.collisions, len(env.read_words))
+    assert env.collisions > 0, "no read met a write on its bank"
+
+
+def tokens_of(env, seq, start=0):
+    return [token for token in env.tokens[start:] if token["seq"] == seq]
+
+
+def check_ended_job(tokens, job, started_on_re):
+    """Tokens of an ended job: PRBs in order, each closed, one closing token for the job."""
+    closing = [token for token in tokens if token["last_of_job"]]
+    assert len(closing) == 1, f"job {job.tag:#x}: {len(closing)} tokens with last_of_job"
+    assert tokens and tokens[-1]["last_of_job"], f"job {job.tag:#x}: tokens after its closing token"
+    markers = [token for token in tokens if token["marker"]]
+    for token in markers:
+        assert token["erased"] and token["no_state"] and token["last_of_job"], "malformed marker"
+    if not started_on_re:
+        assert len(tokens) == 1 and markers, f"job {job.tag:#x}: expected a single marker"
+        return
+    data = [token for token in tokens if not token["marker"]]
+    prb = None
+    for token in data:
+        if prb != token["prb"]:
+            assert prb is None or last["last_of_prb"], f"job {job.tag:#x}: PRB {prb} left open"
+            assert token["re_idx"] == 0, f"job {job.tag:#x}: PRB {token['prb']} does not start at RE 0"
+            prb = token["prb"]
+        else:
+            assert token["re_idx"] == last["re_idx"] + 1, f"job {job.tag:#x}: RE index jumps"
+        last = token
+    assert not data or data[-1]["last_of_prb"], f"job {job.tag:#x}: last PRB left open"
+
+
+@cocotb.test()
+async def test_abort_streams_apart(dut):
+    """Abort while the channel stream is in job B and the RE stream in job A (DR-09)."""
+    env = await make_env(dut, 51)
+    env.re_ready_rate = 0.3
+    rng = random.Random(52)
+    job_a = env.new_job(0x51, 10, 2)
+    job_b = env.new_job(0x52, 30, 2)
+    job_c = env.new_job(0x53, 60, 2)
+    for job in (job_a, job_b, job_c):
+        env.push(job)
+    ch_ab = job_beats(rng, job_a, CH_BEATS) + job_beats(rng, job_b, CH_BEATS)
+    re_ab = job_beats(rng, job_a, PRB_BEATS_RE) + job_beats(rng, job_b, PRB_BEATS_RE)
+    ch_c = job_beats(rng, job_c, CH_BEATS)
+    re_c = job_beats(rng, job_c, PRB_BEATS_RE)
+    cocotb.start_soon(env.send(env.ch_src, ch_ab))
+    cocotb.start_soon(env.send(env.re_src, re_ab))
+
+    # Wait until the RE side is inside A's second PRB and the channel side has started B
+    for _ in range(20000):
+        await RisingEdge(dut.clk)
+        if len(env.tokens) >= 100 and len(env.started) >= 2:
+            break
+    assert len(env.started) == 2, "channel stream did not reach job B"
+    assert all(token["seq"] == job_a.seq for token in env.tokens)
+    await ClockCycles(dut.clk, 200)
+    env.abort_now = True
+    await RisingEdge(dut.clk)
+    abort_cycle = env.cycle
+    dut._log.info("abort with %d tokens of A out, channel side in B", len(env.tokens))
+
+    # The rest of A and B arrives and is discarded, then C follows on both streams
+    await ClockCycles(dut.clk, 10)
+    env.re_ready_rate = 1.0
+    cocotb.start_soon(env.send(env.ch_src, ch_c))
+    cocotb.start_soon(env.send(env.re_src, re_c))
+    c_ch = apply_rules([job_c], ch_c, CH_BEATS)
+    c_re = apply_rules([job_c], re_c, PRB_BEATS_RE)
+    for _ in range(TIMEOUT_CYCLES):
+        await RisingEdge(dut.clk)
+        if len(tokens_of(env, job_c.seq)) >= job_c.prb_count * RE_PER_PRB and not env.ended:
+            break
+    await env.wait_idle(0, 0)
+    dut._log.info("idle %d cycles after the abort", env.cycle - abort_cycle)
+
+    check_ended_job(tokens_of(env, job_a.seq), job_a, True)
+    check_ended_job(tokens_of(env, job_b.seq), job_b, False)
+    assert not env.ended, f"ended jobs never closed: {env.ended}"
+    late = [token for token in tokens_of(env, job_a.seq)[-5:]]
+    assert all(token["erased"] and token["no_state"] for token in late), "REs of A after the abort not erased"
+
+    # C is bit-exact
+    c_tokens = tokens_of(env, job_c.seq)
+    env_c = type("View", (), {})()
+    env_c.tokens = c_tokens
+    compare_tokens(env_c, c_re)
+    env_c.records = [record for record in env.records if record["seq"] == job_c.seq]
+    env_c.read_words = [item for item in env.read_words if item[0] == job_c.seq]
+    compare_records(env_c, c_ch)
+    dut._log.info("A: %d tokens, B: marker only, C: %d tokens bit-exact",
+                  len(tokens_of(env, job_a.seq)), len(c_tokens))
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset in the middle of both streams, then a beat taken in the first cycle after reset."""
+    env = await make_env(dut, 61)
+    rng = random.Random(62)
+    old = env.new_job(0x81, 5, 3)
+    env.push(old)
+    cocotb.start_soon(env.send(env.ch_src, job_beats(rng, old, CH_BEATS)))
+    cocotb.start_soon(env.send(env.re_src, job_beats(rng, old, PRB_BEATS_RE)))
+    for _ in range(5000):
+        await RisingEdge(dut.clk)
+        if len(env.tokens) >= 50:
+            break
+    assert env.tokens, "no traffic before the reset"
+
+    # Reset with both streams and the outputs busy
+    dut._log.info("reset with %d tokens out", len(env.tokens))
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    for source in (env.ch_src, env.re_src):
+        source.clear()
+        source._handle_reset(True)
+        source._handle_reset(False)
+    env.clear()
+
+    # The new job's first beats wait at the ports while reset is still low
+    new = env.new_job(0x82, 200, 2)
+    ch_beats = job_beats(rng, new, CH_BEATS)
+    re_beats = job_beats(rng, new, PRB_BEATS_RE)
+    env.push(new)
+    cocotb.start_soon(env.send(env.ch_src, ch_beats))
+    cocotb.start_soon(env.send(env.re_src, re_beats))
+    await ClockCycles(dut.clk, 3)
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    release_cycle = env.cycle + 1
+    ch_result = apply_rules([new], ch_beats, CH_BEATS)
+    re_result = apply_rules([new], re_beats, PRB_BEATS_RE)
+    await env.wait_idle(len(re_result.prbs) * RE_PER_PRB, len(ch_result.prbs))
+
+    assert env.reset_transfers == 0, "a stream port was ready during reset"
+    assert env.first_beat_cycle == release_cycle, (f"first beat taken in cycle {env.first_beat_cycle}, "
+                                                   f"reset ended before cycle {release_cycle}")
+    compare_records(env, ch_result)
+    compare_tokens(env, re_result)
+    dut._log.info("first beat taken in the first cycle after reset, new job bit-exact")
