@@ -36,8 +36,8 @@ Engine
 The engine keeps the working values of the numerics document in flops: ``W``, ``Q``
 and ``S`` at 24 bits per part, ``T`` and ``T^-1`` at 8 bits and the eight reciprocals. A
 sequencer runs the steps one after the other, because each step needs the result of the
-one before. Every multiply has a register stage of its own, and the long sums that follow
-the products get a stage of their own as well.
+one before. Every multiply has registered operands and a register stage of its own, and
+the long sums that follow the products get a stage of their own as well.
 
 .. list-table::
    :header-rows: 1
@@ -46,12 +46,12 @@ the products get a stage of their own as well.
      - cycles
      - datapath
    * - size reduction ``SR(q, k)``
-     - 5, or 2 in the loop and 3 in the final pass when ``mu = 0``
-     - two products for ``mu``, a rounding shift, 8 lanes of ``mu`` times a column of
+     - 6, or 3 in the loop and 4 in the final pass when ``mu = 0``
+     - operand select, two products for ``mu``, a rounding shift, 8 lanes of ``mu`` times a column of
        ``W``, ``T`` and a row of ``T^-1``, the sums, then the update with its overflow check
    * - Lovasz test
-     - 4
-     - four squares, the sum ``n2``, the scaled sides and the compare
+     - 5
+     - operand select, four squares, the sum ``n2``, the scaled sides and the compare
    * - swap
      - about 20
      - column exchange, the shared reciprocal square root, the coefficients ``n``,
@@ -102,10 +102,10 @@ engine cycles of every PRB from the unit (``prb_cycles`` with ``prb_measured``).
      - result
      - budget
    * - average time per PRB, first input to last commit, writes included
-     - 504.7 cycles
+     - 557.3 cycles
      - 800
    * - engine cycles per PRB, mean (min, max)
-     - 443.8 (144, 1302)
+     - 519.7 (186, 1480)
      - none
    * - swaps per PRB, mean (max)
      - 8.7 (35)

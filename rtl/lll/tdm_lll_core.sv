@@ -64,11 +64,13 @@ module tdm_lll_core
 
   typedef enum logic [4:0] {
     ST_IDLE,
+    ST_SR_SEL,
     ST_SR_MUL,
     ST_SR_MU,
     ST_SR_PROD,
     ST_SR_SUM,
     ST_SR_UPD,
+    ST_TEST_SEL,
     ST_TEST_SQ,
     ST_TEST_SUM,
     ST_TEST_SCALE,
@@ -112,6 +114,15 @@ module tdm_lll_core
   logic [IDX_W-1:0] col_idx;
 
   // Size reduction
+  work_t sr_x_re;
+  work_t sr_x_im;
+  logic [RCP_MANT_W-1:0] sr_mant;
+  work_t col_w_re [MAX_LAYERS];
+  work_t col_w_im [MAX_LAYERS];
+  logic signed [TENT_W-1:0] col_t_re [MAX_LAYERS];
+  logic signed [TENT_W-1:0] col_t_im [MAX_LAYERS];
+  logic signed [TENT_W-1:0] row_ti_re [MAX_LAYERS];
+  logic signed [TENT_W-1:0] row_ti_im [MAX_LAYERS];
   logic signed [SR_PROD_W-1:0] sr_prod_re;
   logic signed [SR_PROD_W-1:0] sr_prod_im;
   logic [5:0] sr_shift;
@@ -142,6 +153,7 @@ module tdm_lll_core
   // Lovasz test
   work_t a_re;
   work_t a_im;
+  work_t b_val;
   work_t c_val;
   logic [SQ_W-1:0] sq_are;
   logic [SQ_W-1:0] sq_aim;
@@ -325,18 +337,20 @@ module tdm_lll_core
             swap_count <= '0;
             cycles <= 16'd1;
             if (enable && layers > LAYER_W'(1)) begin
-              state <= ST_SR_MUL;
+              state <= ST_SR_SEL;
             end else begin
               state <= ST_DONE;
             end
           end
         end
 
+        ST_SR_SEL: state <= ST_SR_MUL;
+
         ST_SR_MUL: state <= ST_SR_MU;
 
         ST_SR_MU: begin
           if (mu_re_next == '0 && mu_im_next == '0) begin
-            state <= final_phase ? ST_SR_UPD : ST_TEST_SQ;
+            state <= final_phase ? ST_SR_UPD : ST_TEST_SEL;
           end else begin
             state <= ST_SR_PROD;
           end
@@ -351,15 +365,17 @@ module tdm_lll_core
             overflow <= 1'b1;
             state <= ST_DONE;
           end else if (!final_phase) begin
-            state <= ST_TEST_SQ;
+            state <= ST_TEST_SEL;
           end else if (row_idx != '0) begin
-            state <= ST_SR_MUL;
+            state <= ST_SR_SEL;
           end else if (LAYER_W'(col_idx) + LAYER_W'(1) < size) begin
-            state <= ST_SR_MUL;
+            state <= ST_SR_SEL;
           end else begin
             state <= ST_DONE;
           end
         end
+
+        ST_TEST_SEL: state <= ST_TEST_SQ;
 
         ST_TEST_SQ: state <= ST_TEST_SUM;
 
@@ -373,15 +389,15 @@ module tdm_lll_core
         ST_TEST_CMP: begin
           if (lhs >= rhs) begin
             if (LAYER_W'(p_idx) + LAYER_W'(1) < size) begin
-              state <= ST_SR_MUL;
+              state <= ST_SR_SEL;
             end else begin
               final_phase <= 1'b1;
-              state <= ST_SR_MUL;
+              state <= ST_SR_SEL;
             end
           end else if (swap_count == cap_q) begin
             capped <= 1'b1;
             final_phase <= 1'b1;
-            state <= ST_SR_MUL;
+            state <= ST_SR_SEL;
           end else begin
             state <= ST_SWAP_XCHG;
           end
@@ -407,7 +423,7 @@ module tdm_lll_core
 
         ST_ROT_END: begin
           swap_count <= swap_count + CAP_W'(1);
-          state <= ST_SR_MUL;
+          state <= ST_SR_SEL;
         end
 
         ST_DONE: begin
@@ -476,31 +492,45 @@ module tdm_lll_core
   // Size-reduction datapath
   always_ff @(posedge clk) begin
     case (state)
-      ST_SR_MUL: begin
-        sr_prod_re <= SR_PROD_W'(w_re[row_idx][col_idx]) * SR_PROD_W'(signed'({1'b0, rc[row_idx].mant}));
-        sr_prod_im <= SR_PROD_W'(w_im[row_idx][col_idx]) * SR_PROD_W'(signed'({1'b0, rc[row_idx].mant}));
+      ST_SR_SEL: begin
+        sr_x_re <= w_re[row_idx][col_idx];
+        sr_x_im <= w_im[row_idx][col_idx];
+        sr_mant <= rc[row_idx].mant;
         sr_shift <= 6'(7'sd31 + rc[row_idx].shift);
+      end
+
+      ST_SR_MUL: begin
+        sr_prod_re <= SR_PROD_W'(sr_x_re) * SR_PROD_W'(signed'({1'b0, sr_mant}));
+        sr_prod_im <= SR_PROD_W'(sr_x_im) * SR_PROD_W'(signed'({1'b0, sr_mant}));
       end
 
       ST_SR_MU: begin
         mu_re <= mu_re_next;
         mu_im <= mu_im_next;
+        for (int lane = 0; lane < MAX_LAYERS; lane++) begin
+          col_w_re[lane] <= w_re[lane][row_idx];
+          col_w_im[lane] <= w_im[lane][row_idx];
+          col_t_re[lane] <= t_re[lane][row_idx];
+          col_t_im[lane] <= t_im[lane][row_idx];
+          row_ti_re[lane] <= ti_re[col_idx][lane];
+          row_ti_im[lane] <= ti_im[col_idx][lane];
+        end
       end
 
       ST_SR_PROD: begin
         for (int lane = 0; lane < MAX_LAYERS; lane++) begin
-          mp_rr[lane] <= MU_PROD_W'(mu_re) * MU_PROD_W'(w_re[lane][row_idx]);
-          mp_ii[lane] <= MU_PROD_W'(mu_im) * MU_PROD_W'(w_im[lane][row_idx]);
-          mp_ri[lane] <= MU_PROD_W'(mu_re) * MU_PROD_W'(w_im[lane][row_idx]);
-          mp_ir[lane] <= MU_PROD_W'(mu_im) * MU_PROD_W'(w_re[lane][row_idx]);
-          tp_rr[lane] <= T_PROD_W'(mu_re) * T_PROD_W'(t_re[lane][row_idx]);
-          tp_ii[lane] <= T_PROD_W'(mu_im) * T_PROD_W'(t_im[lane][row_idx]);
-          tp_ri[lane] <= T_PROD_W'(mu_re) * T_PROD_W'(t_im[lane][row_idx]);
-          tp_ir[lane] <= T_PROD_W'(mu_im) * T_PROD_W'(t_re[lane][row_idx]);
-          ip_rr[lane] <= T_PROD_W'(mu_re) * T_PROD_W'(ti_re[col_idx][lane]);
-          ip_ii[lane] <= T_PROD_W'(mu_im) * T_PROD_W'(ti_im[col_idx][lane]);
-          ip_ri[lane] <= T_PROD_W'(mu_re) * T_PROD_W'(ti_im[col_idx][lane]);
-          ip_ir[lane] <= T_PROD_W'(mu_im) * T_PROD_W'(ti_re[col_idx][lane]);
+          mp_rr[lane] <= MU_PROD_W'(mu_re) * MU_PROD_W'(col_w_re[lane]);
+          mp_ii[lane] <= MU_PROD_W'(mu_im) * MU_PROD_W'(col_w_im[lane]);
+          mp_ri[lane] <= MU_PROD_W'(mu_re) * MU_PROD_W'(col_w_im[lane]);
+          mp_ir[lane] <= MU_PROD_W'(mu_im) * MU_PROD_W'(col_w_re[lane]);
+          tp_rr[lane] <= T_PROD_W'(mu_re) * T_PROD_W'(col_t_re[lane]);
+          tp_ii[lane] <= T_PROD_W'(mu_im) * T_PROD_W'(col_t_im[lane]);
+          tp_ri[lane] <= T_PROD_W'(mu_re) * T_PROD_W'(col_t_im[lane]);
+          tp_ir[lane] <= T_PROD_W'(mu_im) * T_PROD_W'(col_t_re[lane]);
+          ip_rr[lane] <= T_PROD_W'(mu_re) * T_PROD_W'(row_ti_re[lane]);
+          ip_ii[lane] <= T_PROD_W'(mu_im) * T_PROD_W'(row_ti_im[lane]);
+          ip_ri[lane] <= T_PROD_W'(mu_re) * T_PROD_W'(row_ti_im[lane]);
+          ip_ir[lane] <= T_PROD_W'(mu_im) * T_PROD_W'(row_ti_re[lane]);
         end
       end
 
@@ -518,15 +548,18 @@ module tdm_lll_core
   // Lovasz test datapath
   always_ff @(posedge clk) begin
     case (state)
-      ST_TEST_SQ: begin
+      ST_TEST_SEL: begin
         a_re <= w_re[p_idx-IDX_W'(1)][p_idx];
         a_im <= w_im[p_idx-IDX_W'(1)][p_idx];
+        b_val <= w_re[p_idx-IDX_W'(1)][p_idx-IDX_W'(1)];
         c_val <= w_re[p_idx][p_idx];
-        sq_are <= SQ_W'($signed(w_re[p_idx-IDX_W'(1)][p_idx]) * $signed(w_re[p_idx-IDX_W'(1)][p_idx]));
-        sq_aim <= SQ_W'($signed(w_im[p_idx-IDX_W'(1)][p_idx]) * $signed(w_im[p_idx-IDX_W'(1)][p_idx]));
-        sq_b <= SQ_W'($signed(w_re[p_idx-IDX_W'(1)][p_idx-IDX_W'(1)])
-                      * $signed(w_re[p_idx-IDX_W'(1)][p_idx-IDX_W'(1)]));
-        sq_c <= SQ_W'($signed(w_re[p_idx][p_idx]) * $signed(w_re[p_idx][p_idx]));
+      end
+
+      ST_TEST_SQ: begin
+        sq_are <= SQ_W'(a_re * a_re);
+        sq_aim <= SQ_W'(a_im * a_im);
+        sq_b <= SQ_W'(b_val * b_val);
+        sq_c <= SQ_W'(c_val * c_val);
       end
 
       ST_TEST_SUM: begin
@@ -583,28 +616,29 @@ module tdm_lll_core
     endcase
   end
 
-  // Operands of the current rotation pass
-  always_comb begin
+  // Operands of the next rotation pass, registered ahead of the products
+  always_ff @(posedge clk) begin
     for (int lane = 0; lane < MAX_LAYERS; lane++) begin
       case (state)
+        ST_COEF_RND: begin
+          rot_x_re[lane] <= w_re[p_idx-IDX_W'(1)][lane];
+          rot_x_im[lane] <= w_im[p_idx-IDX_W'(1)][lane];
+          rot_y_re[lane] <= w_re[p_idx][lane];
+          rot_y_im[lane] <= w_im[p_idx][lane];
+        end
         ST_ROT_R: begin
-          rot_x_re[lane] = w_re[p_idx-IDX_W'(1)][lane];
-          rot_x_im[lane] = w_im[p_idx-IDX_W'(1)][lane];
-          rot_y_re[lane] = w_re[p_idx][lane];
-          rot_y_im[lane] = w_im[p_idx][lane];
+          rot_x_re[lane] <= q_re[p_idx-IDX_W'(1)][lane];
+          rot_x_im[lane] <= q_im[p_idx-IDX_W'(1)][lane];
+          rot_y_re[lane] <= q_re[p_idx][lane];
+          rot_y_im[lane] <= q_im[p_idx][lane];
         end
         ST_ROT_Q: begin
-          rot_x_re[lane] = q_re[p_idx-IDX_W'(1)][lane];
-          rot_x_im[lane] = q_im[p_idx-IDX_W'(1)][lane];
-          rot_y_re[lane] = q_re[p_idx][lane];
-          rot_y_im[lane] = q_im[p_idx][lane];
+          rot_x_re[lane] <= (lane == 0) ? sv_re[p_idx-IDX_W'(1)] : '0;
+          rot_x_im[lane] <= (lane == 0) ? sv_im[p_idx-IDX_W'(1)] : '0;
+          rot_y_re[lane] <= (lane == 0) ? sv_re[p_idx] : '0;
+          rot_y_im[lane] <= (lane == 0) ? sv_im[p_idx] : '0;
         end
-        default: begin
-          rot_x_re[lane] = (lane == 0) ? sv_re[p_idx-IDX_W'(1)] : '0;
-          rot_x_im[lane] = (lane == 0) ? sv_im[p_idx-IDX_W'(1)] : '0;
-          rot_y_re[lane] = (lane == 0) ? sv_re[p_idx] : '0;
-          rot_y_im[lane] = (lane == 0) ? sv_im[p_idx] : '0;
-        end
+        default: ;
       endcase
     end
   end
