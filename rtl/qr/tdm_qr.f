@@ -1,0 +1,4 @@
+rtl/qr/tdm_qr_load.sv
+rtl/qr/tdm_qr_noise.sv
+rtl/qr/tdm_qr_column.sv
+rtl/qr/tdm_qr.sv

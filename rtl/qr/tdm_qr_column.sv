@@ -1,0 +1,237 @@
+// QR column projection pipeline
+
+module tdm_qr_column
+  import tdm_pkg::*;
+#(
+  localparam int unsigned ROWS = NUM_ANT + MAX_LAYERS,
+  localparam int unsigned COL_W = $clog2(MAX_LAYERS),
+  localparam int unsigned NORM_W = 40
+) (
+  input  logic                 clk,
+  input  logic                 rst_n,
+  input  logic                 clear,
+  input  tdm_cval_t [ROWS-1:0] unit,
+  input  logic                 issue_valid,
+  input  logic [    COL_W-1:0] issue_col,
+  input  tdm_cval_t [ROWS-1:0] issue_data,
+  input  logic                 inject_valid,
+  input  logic [    COL_W-1:0] inject_col,
+  input  tdm_cval_t [ROWS-1:0] inject_data,
+  output logic [    COL_W-1:0] update_col,
+  input  tdm_cval_t [ROWS-1:0] update_data,
+  output logic                 r_valid,
+  output logic [    COL_W-1:0] r_col,
+  output tdm_cval_t            r_value,
+  output logic                 write_valid,
+  output logic [    COL_W-1:0] write_col,
+  output tdm_cval_t [ROWS-1:0] write_data,
+  output logic                 norm_valid,
+  output logic [    COL_W-1:0] norm_col,
+  output logic [   NORM_W-1:0] norm_value,
+  output logic                 busy
+);
+
+  localparam int unsigned PROD_W = 2 * VAL_W;
+  localparam int unsigned DOT_W = PROD_W + 1 + $clog2(ROWS);
+  localparam int unsigned DOT_LEVELS = $clog2(ROWS);
+  localparam int unsigned R_SHIFT = 18;
+  localparam int unsigned UPD_SHIFT = 14;
+  localparam int unsigned UPD_W = PROD_W + 2 - UPD_SHIFT;
+  localparam int unsigned NEW_W = UPD_W + 1;
+  localparam int unsigned SQ_W = PROD_W - 1;
+  localparam int unsigned SQ_TERMS = 2 * ROWS;
+  localparam int unsigned SQ_LEVELS = $clog2(SQ_TERMS);
+  localparam logic signed [DOT_W-1:0] R_ROUND = DOT_W'(1 << (R_SHIFT - 1));
+  localparam logic signed [PROD_W:0] UPD_ROUND = 1 << (UPD_SHIFT - 1);
+
+  // Stage valid bits, from the issue register to the norm
+  localparam int unsigned STAGES = 17;
+  localparam int unsigned ST_R = 2 + DOT_LEVELS + 1;
+  localparam int unsigned ST_UPDATE = ST_R + 1;
+  localparam int unsigned ST_ROUND = ST_UPDATE + 1;
+  localparam int unsigned ST_WRITE = ST_ROUND + 1;
+  localparam int unsigned ST_NORM = ST_WRITE + 1 + SQ_LEVELS;
+
+  if (ST_NORM != STAGES - 1) begin : g_bad_stages
+    $error("column pipeline has %0d stages, expected %0d", ST_NORM + 1, STAGES);
+  end
+
+  typedef logic signed [PROD_W-1:0] product_t;
+  typedef logic signed [PROD_W:0] pair_t;
+  typedef logic signed [DOT_W-1:0] dot_t;
+  typedef logic signed [UPD_W-1:0] correction_t;
+
+  function automatic logic signed [VAL_W-1:0] clamp(input logic signed [NEW_W-1:0] value);
+    if (value > NEW_W'((1 << (VAL_W - 1)) - 1)) begin
+      return VAL_W'((1 << (VAL_W - 1)) - 1);
+    end else if (value < -NEW_W'(1 << (VAL_W - 1))) begin
+      return VAL_W'(-(1 << (VAL_W - 1)));
+    end
+    return VAL_W'(value);
+  endfunction
+
+  logic [STAGES-1:0] valid;
+  logic [STAGES-1:0] norm_only;
+  logic [STAGES-1:0][COL_W-1:0] col;
+
+  // Valid, mode and column index move together
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      valid <= '0;
+    end else begin
+      valid <= {valid[STAGES-2:0], issue_valid};
+      valid[ST_WRITE] <= valid[ST_WRITE-1] || inject_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    norm_only <= {norm_only[STAGES-2:0], 1'b0};
+    col <= {col[STAGES-2:0], issue_col};
+    if (inject_valid) begin
+      norm_only[ST_WRITE] <= 1'b1;
+      col[ST_WRITE] <= inject_col;
+    end
+  end
+
+  assign busy = |valid;
+
+  // Register the issued column
+  tdm_cval_t [ROWS-1:0] column;
+
+  always_ff @(posedge clk) begin
+    column <= issue_data;
+  end
+
+  // Products of conj(q) and the column
+  product_t [ROWS-1:0][3:0] dot_product;
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_dot
+    always_ff @(posedge clk) begin
+      dot_product[row][0] <= PROD_W'(unit[row].re) * PROD_W'(column[row].re);
+      dot_product[row][1] <= PROD_W'(unit[row].im) * PROD_W'(column[row].im);
+      dot_product[row][2] <= PROD_W'(unit[row].re) * PROD_W'(column[row].im);
+      dot_product[row][3] <= PROD_W'(unit[row].im) * PROD_W'(column[row].re);
+    end
+  end
+
+  // Sum the rows, one adder level a stage
+  dot_t [DOT_LEVELS:0][ROWS-1:0][1:0] dot_sum;
+
+  always_ff @(posedge clk) begin
+    for (int row = 0; row < ROWS; row++) begin
+      dot_sum[0][row][0] <= dot_t'(dot_product[row][0]) + dot_t'(dot_product[row][1]);
+      dot_sum[0][row][1] <= dot_t'(dot_product[row][2]) - dot_t'(dot_product[row][3]);
+    end
+  end
+
+  for (genvar level = 1; level <= DOT_LEVELS; level++) begin : g_dot_tree
+    localparam int unsigned TERMS = ROWS >> level;
+
+    always_ff @(posedge clk) begin
+      dot_sum[level] <= '0;
+      for (int term = 0; term < TERMS; term++) begin
+        dot_sum[level][term][0] <= dot_sum[level-1][2*term][0] + dot_sum[level-1][2*term+1][0];
+        dot_sum[level][term][1] <= dot_sum[level-1][2*term][1] + dot_sum[level-1][2*term+1][1];
+      end
+    end
+  end
+
+  // Round and saturate the projection
+  tdm_cval_t r_reg;
+
+  always_ff @(posedge clk) begin
+    r_reg.re <= clamp(NEW_W'((dot_sum[DOT_LEVELS][0][0] + R_ROUND) >>> R_SHIFT));
+    r_reg.im <= clamp(NEW_W'((dot_sum[DOT_LEVELS][0][1] + R_ROUND) >>> R_SHIFT));
+  end
+
+  assign r_valid = valid[ST_R];
+  assign r_col = col[ST_R];
+  assign r_value = r_reg;
+  assign update_col = col[ST_R];
+
+  // Products of q and the projection, with the column read again
+  product_t [ROWS-1:0][3:0] update_product;
+  tdm_cval_t [ROWS-1:0] update_column;
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_update
+    always_ff @(posedge clk) begin
+      update_product[row][0] <= PROD_W'(unit[row].re) * PROD_W'(r_reg.re);
+      update_product[row][1] <= PROD_W'(unit[row].im) * PROD_W'(r_reg.im);
+      update_product[row][2] <= PROD_W'(unit[row].re) * PROD_W'(r_reg.im);
+      update_product[row][3] <= PROD_W'(unit[row].im) * PROD_W'(r_reg.re);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    update_column <= update_data;
+  end
+
+  // Round the correction
+  correction_t [ROWS-1:0][1:0] correction;
+  tdm_cval_t [ROWS-1:0] round_column;
+
+  always_ff @(posedge clk) begin
+    for (int row = 0; row < ROWS; row++) begin
+      correction[row][0] <= UPD_W'((pair_t'(update_product[row][0]) - pair_t'(update_product[row][1])
+                                    + UPD_ROUND) >>> UPD_SHIFT);
+      correction[row][1] <= UPD_W'((pair_t'(update_product[row][2]) + pair_t'(update_product[row][3])
+                                    + UPD_ROUND) >>> UPD_SHIFT);
+    end
+    round_column <= update_column;
+  end
+
+  // Subtract and saturate, or take an injected column as it is
+  tdm_cval_t [ROWS-1:0] new_column;
+
+  always_ff @(posedge clk) begin
+    for (int row = 0; row < ROWS; row++) begin
+      if (inject_valid) begin
+        new_column[row] <= inject_data[row];
+      end else begin
+        new_column[row].re <= clamp(NEW_W'(round_column[row].re) - NEW_W'(correction[row][0]));
+        new_column[row].im <= clamp(NEW_W'(round_column[row].im) - NEW_W'(correction[row][1]));
+      end
+    end
+  end
+
+  assign write_valid = valid[ST_WRITE] && !norm_only[ST_WRITE];
+  assign write_col = col[ST_WRITE];
+  assign write_data = new_column;
+
+  // Squares of every part
+  logic [SQ_TERMS-1:0][SQ_W-1:0] square;
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_square
+    always_ff @(posedge clk) begin
+      square[2*row] <= SQ_W'(PROD_W'(new_column[row].re) * PROD_W'(new_column[row].re));
+      square[2*row+1] <= SQ_W'(PROD_W'(new_column[row].im) * PROD_W'(new_column[row].im));
+    end
+  end
+
+  // Sum the squares, one adder level a stage
+  logic [SQ_LEVELS-1:0][SQ_TERMS/2-1:0][NORM_W-1:0] norm_sum;
+
+  for (genvar level = 0; level < SQ_LEVELS; level++) begin : g_norm_tree
+    localparam int unsigned TERMS = SQ_TERMS >> (level + 1);
+
+    if (level == 0) begin : g_first
+      always_ff @(posedge clk) begin
+        for (int term = 0; term < TERMS; term++) begin
+          norm_sum[0][term] <= NORM_W'(square[2*term]) + NORM_W'(square[2*term+1]);
+        end
+      end
+    end else begin : g_next
+      always_ff @(posedge clk) begin
+        norm_sum[level] <= '0;
+        for (int term = 0; term < TERMS; term++) begin
+          norm_sum[level][term] <= norm_sum[level-1][2*term] + norm_sum[level-1][2*term+1];
+        end
+      end
+    end
+  end
+
+  assign norm_valid = valid[ST_NORM];
+  assign norm_col = col[ST_NORM];
+  assign norm_value = norm_sum[SQ_LEVELS-1][0];
+
+endmodule

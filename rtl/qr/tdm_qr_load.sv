@@ -1,0 +1,213 @@
+// QR channel load and column scaling
+
+module tdm_qr_load
+  import tdm_pkg::*;
+#(
+  localparam int unsigned ANT_W = $clog2(NUM_ANT),
+  localparam int unsigned PAIR_W = $clog2(MAX_LAYERS / 2)
+) (
+  input  logic                       clk,
+  input  logic                       rst_n,
+  input  logic                       start,
+  input  logic                       clear,
+  input  logic [     CH_ENTRY_W-1:0] entry,
+  input  logic [        LAYER_W-1:0] layers,
+  input  tdm_mod_e [MAX_LAYERS-1:0]  mods,
+  tdm_chan_rd_if.requester           chan_rd,
+  output logic                       word_valid,
+  output logic [          ANT_W-1:0] word_antenna,
+  output logic [         PAIR_W-1:0] word_pair,
+  output tdm_cval_t [1:0]            word_data,
+  output logic                       nvar_valid,
+  output logic [         NVAR_W-1:0] nvar,
+  output logic                       parity_error,
+  output logic                       done,
+  output logic                       idle
+);
+
+  localparam int unsigned WORDS = CH_BEATS;
+  localparam int unsigned INDEX_W = $clog2(WORDS + 1);
+  localparam int unsigned NVAR_ADDR = CH_BEATS - 1;
+  localparam int unsigned OUTSTANDING_W = INDEX_W + 1;
+  localparam int unsigned PROD_W = IN_W + 17;
+  localparam int unsigned SCALE_SHIFT = 14;
+  localparam int unsigned SCALED_W = PROD_W - SCALE_SHIFT;
+  localparam logic signed [PROD_W-1:0] SCALE_ROUND = PROD_W'(1 << (SCALE_SHIFT - 1));
+
+  typedef logic signed [PROD_W-1:0] product_t;
+  typedef logic signed [SCALED_W-1:0] scaled_t;
+
+  function automatic logic signed [VAL_W-1:0] clamp(input scaled_t value);
+    if (value > SCALED_W'((1 << (VAL_W - 1)) - 1)) begin
+      return VAL_W'((1 << (VAL_W - 1)) - 1);
+    end else if (value < -SCALED_W'(1 << (VAL_W - 1))) begin
+      return VAL_W'(-(1 << (VAL_W - 1)));
+    end
+    return VAL_W'(value);
+  endfunction
+
+  // The noise variance is read first so that its square root overlaps the matrix
+  function automatic logic [CH_ADDR_W-1:0] word_address(input logic [INDEX_W-1:0] index);
+    return (index == '0) ? CH_ADDR_W'(NVAR_ADDR) : CH_ADDR_W'(index - 1'b1);
+  endfunction
+
+  logic issuing;
+  logic stopping;
+  logic receiving;
+  logic [INDEX_W-1:0] issue_index;
+  logic [INDEX_W-1:0] receive_index;
+  logic [OUTSTANDING_W-1:0] outstanding;
+  logic granted;
+  logic returned;
+  logic [CH_ADDR_W-1:0] receive_address;
+
+  assign chan_rd.req = issuing;
+  assign chan_rd.addr = word_address(issue_index);
+  assign granted = issuing && chan_rd.gnt;
+  assign returned = chan_rd.rvalid;
+  assign receive_address = word_address(receive_index);
+
+  // Requests, held until granted even when the load is abandoned
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issuing <= 1'b0;
+      stopping <= 1'b0;
+      issue_index <= '0;
+    end else if (start) begin
+      issuing <= 1'b1;
+      stopping <= 1'b0;
+      issue_index <= '0;
+    end else begin
+      if (granted) begin
+        issue_index <= issue_index + 1'b1;
+      end
+      if (granted && (issue_index == INDEX_W'(WORDS - 1) || stopping || clear)) begin
+        issuing <= 1'b0;
+      end
+      stopping <= issuing && !granted && (stopping || clear);
+    end
+  end
+
+  // Entry of the request
+  logic [CH_ENTRY_W-1:0] entry_reg;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      entry_reg <= entry;
+    end
+  end
+
+  assign chan_rd.entry = entry_reg;
+
+  // Count the words in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      outstanding <= outstanding + OUTSTANDING_W'(granted) - OUTSTANDING_W'(returned);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      receiving <= 1'b0;
+      receive_index <= '0;
+    end else if (start) begin
+      receiving <= 1'b1;
+      receive_index <= '0;
+    end else if (clear) begin
+      receiving <= 1'b0;
+    end else if (returned && receiving) begin
+      receive_index <= receive_index + 1'b1;
+      if (receive_index == INDEX_W'(WORDS - 1)) begin
+        receiving <= 1'b0;
+      end
+    end
+  end
+
+  // Multiply by the layer scale
+  logic accept;
+  logic scale_valid;
+  logic scale_last;
+  logic [ANT_W-1:0] scale_antenna;
+  logic [PAIR_W-1:0] scale_pair;
+  logic [1:0] scale_used;
+  product_t [3:0] scale_product;
+  logic [LAYER_W-1:0] layers_reg;
+  tdm_mod_e [MAX_LAYERS-1:0] mods_reg;
+  logic [1:0][15:0] factor;
+  tdm_c16_t [1:0] sample;
+  logic [PAIR_W-1:0] pair;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      layers_reg <= layers;
+      mods_reg <= mods;
+    end
+  end
+
+  assign accept = returned && receiving && !clear;
+  assign sample = chan_rd.rdata;
+  assign pair = receive_address[PAIR_W-1:0];
+  assign factor[0] = mod_scale(mods_reg[2*pair]);
+  assign factor[1] = mod_scale(mods_reg[2*pair+1]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      scale_valid <= 1'b0;
+      scale_last <= 1'b0;
+      nvar_valid <= 1'b0;
+      parity_error <= 1'b0;
+    end else begin
+      scale_valid <= accept && receive_address != CH_ADDR_W'(NVAR_ADDR);
+      scale_last <= accept && receive_index == INDEX_W'(WORDS - 1);
+      nvar_valid <= accept && receive_address == CH_ADDR_W'(NVAR_ADDR);
+      parity_error <= accept && chan_rd.perr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      scale_antenna <= receive_address[PAIR_W+:ANT_W];
+      scale_pair <= pair;
+      scale_used[0] <= {1'b0, pair, 1'b0} < (PAIR_W + 2)'(layers_reg);
+      scale_used[1] <= {1'b0, pair, 1'b1} < (PAIR_W + 2)'(layers_reg);
+      for (int part = 0; part < 2; part++) begin
+        scale_product[2*part] <= product_t'(sample[part].re) * product_t'({1'b0, factor[part]});
+        scale_product[2*part+1] <= product_t'(sample[part].im) * product_t'({1'b0, factor[part]});
+      end
+      if (receive_address == CH_ADDR_W'(NVAR_ADDR)) begin
+        nvar <= chan_rd.rdata[NVAR_W-1:0];
+      end
+    end
+  end
+
+  // Round, saturate and clear the unused layers
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      word_valid <= 1'b0;
+      done <= 1'b0;
+    end else begin
+      word_valid <= scale_valid;
+      done <= scale_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scale_valid) begin
+      word_antenna <= scale_antenna;
+      word_pair <= scale_pair;
+      for (int part = 0; part < 2; part++) begin
+        if (scale_used[part]) begin
+          word_data[part].re <= clamp(scaled_t'((scale_product[2*part] + SCALE_ROUND) >>> SCALE_SHIFT));
+          word_data[part].im <= clamp(scaled_t'((scale_product[2*part+1] + SCALE_ROUND) >>> SCALE_SHIFT));
+        end else begin
+          word_data[part] <= '0;
+        end
+      end
+    end
+  end
+
+  assign idle = !issuing && (outstanding == '0);
+
+endmodule

@@ -1,0 +1,151 @@
+// QR noise rows, regularization and gain
+
+module tdm_qr_noise
+  import tdm_pkg::*;
+#(
+  parameter  int unsigned EXP_W = 5,
+  localparam int unsigned LAYER_INDEX_W = $clog2(MAX_LAYERS)
+) (
+  input  logic                                  clk,
+  input  logic                                  rst_n,
+  input  logic                                  clear,
+  input  logic                                  start,
+  input  logic [                   RCP_MANT_W-1:0] mant,
+  input  logic [                        EXP_W-1:0] exp,
+  input  logic [                       NVAR_W-1:0] nvar,
+  input  logic [                      LAYER_W-1:0] layers,
+  input  tdm_mod_e [MAX_LAYERS-1:0]                mods,
+  input  logic [                      SCALE_W-1:0] llr_scale,
+  output logic                                  row_valid,
+  output logic [                LAYER_INDEX_W-1:0] row_index,
+  output logic signed [                    VAL_W-1:0] row_value,
+  output logic [MAX_LAYERS-1:0][REG_W-1:0]         reg_c,
+  output tdm_gain_t                             gain,
+  output logic                                  done
+);
+
+  localparam int unsigned SIG_PROD_W = NVAR_W + RCP_MANT_W;
+  localparam int unsigned SIG_W = 16;
+  localparam int unsigned SCALED_W = SIG_W + 16;
+  localparam int unsigned SCALE_SHIFT = 16;
+  localparam int unsigned GAIN_BASE = 19;
+  localparam logic [SCALED_W-1:0] SCALED_ROUND = 1 << (SCALE_SHIFT - 1);
+  localparam logic [2*RCP_MANT_W-1:0] SQUARE_ROUND = 1 << 14;
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_SIGMA,
+    ST_ROWS,
+    ST_DONE
+  } state_e;
+
+  state_e state;
+  logic [SIG_PROD_W-1:0] sig_product;
+  logic [RCP_MANT_W-1:0] square;
+  logic [EXP_W-1:0] exp_reg;
+  logic [SIG_W-1:0] sig;
+  logic [LAYER_INDEX_W-1:0] index;
+  logic scaled_valid;
+  logic scaled_last;
+  logic [LAYER_INDEX_W-1:0] scaled_index;
+  logic [SCALED_W-1:0] sig_scaled;
+  logic [SCALED_W-1:0] reg_scaled;
+
+  // Sequence: sigma, then one layer a cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      state <= ST_IDLE;
+      index <= '0;
+    end else begin
+      case (state)
+        ST_IDLE: begin
+          if (start) begin
+            state <= ST_SIGMA;
+          end
+        end
+        ST_SIGMA: begin
+          state <= ST_ROWS;
+          index <= '0;
+        end
+        ST_ROWS: begin
+          index <= index + 1'b1;
+          if (index == LAYER_INDEX_W'(MAX_LAYERS - 1)) begin
+            state <= ST_DONE;
+          end
+        end
+        default: begin
+          if (start) begin
+            state <= ST_SIGMA;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Products of the root
+  always_ff @(posedge clk) begin
+    if (start) begin
+      sig_product <= SIG_PROD_W'(nvar) * SIG_PROD_W'(mant);
+      square <= RCP_MANT_W'(((2 * RCP_MANT_W)'(mant) * (2 * RCP_MANT_W)'(mant) + SQUARE_ROUND) >> 15);
+      exp_reg <= exp;
+    end
+  end
+
+  // Round sigma and form the gain
+  always_ff @(posedge clk) begin
+    if (state == ST_SIGMA) begin
+      if (nvar == '0) begin
+        sig <= '0;
+      end else begin
+        sig <= SIG_W'(((sig_product >> (9 + exp_reg)) + 1'b1) >> 1);
+      end
+      gain.mant <= GAIN_MANT_W'(square) * GAIN_MANT_W'(llr_scale);
+      gain.shift <= GAIN_SHIFT_W'(GAIN_BASE + 2 * int'(exp_reg));
+    end
+  end
+
+  // Scale sigma and the variance per layer
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      scaled_valid <= 1'b0;
+      scaled_last <= 1'b0;
+    end else begin
+      scaled_valid <= (state == ST_ROWS);
+      scaled_last <= (state == ST_ROWS) && (index == LAYER_INDEX_W'(MAX_LAYERS - 1));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sig_scaled <= SCALED_W'(sig) * SCALED_W'(mod_scale(mods[index])) + SCALED_ROUND;
+    reg_scaled <= SCALED_W'(nvar) * SCALED_W'(mod_scale_sq(mods[index])) + SCALED_ROUND;
+    scaled_index <= index;
+  end
+
+  // Write one noise row and one constant
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      row_valid <= 1'b0;
+      done <= 1'b0;
+    end else begin
+      row_valid <= scaled_valid && ({1'b0, scaled_index} < layers);
+      if (start) begin
+        done <= 1'b0;
+      end else if (scaled_last) begin
+        done <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    row_index <= scaled_index;
+    row_value <= VAL_W'(sig_scaled >> SCALE_SHIFT);
+    if (scaled_valid) begin
+      if ({1'b0, scaled_index} < layers) begin
+        reg_c[scaled_index] <= REG_W'(reg_scaled >> SCALE_SHIFT);
+      end else begin
+        reg_c[scaled_index] <= '0;
+      end
+    end
+  end
+
+endmodule
