@@ -1,0 +1,1 @@
+rtl/checkers/tdm_out_checker.sv

@@ -1,0 +1,1 @@
+rtl/out/tdm_out.sv

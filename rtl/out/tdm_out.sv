@@ -1,0 +1,318 @@
+// LLR output stream and completion records
+
+module tdm_out
+  import tdm_pkg::*;
+(
+  input  logic                       clk,
+  input  logic                       rst_n,
+
+  tdm_stream_if.dst                  llr_i,
+
+  output logic                       m_axis_llr_tvalid,
+  input  logic                       m_axis_llr_tready,
+  output logic [AXIS_OUT_DATA_W-1:0] m_axis_llr_tdata,
+  output logic [AXIS_OUT_KEEP_W-1:0] m_axis_llr_tkeep,
+  output logic [AXIS_OUT_USER_W-1:0] m_axis_llr_tuser,
+  output logic                       m_axis_llr_tlast,
+
+  tdm_stream_if.src                  record_o,
+  tdm_ctl_if.unit                    ctl
+);
+
+  localparam int unsigned RE_BYTES = 8 * MAX_LAYERS;
+  localparam int unsigned BEAT_BYTES = AXIS_OUT_KEEP_W;
+  localparam int unsigned BEATS_MAX = RE_BYTES / BEAT_BYTES;
+  localparam int unsigned BEAT_W = $clog2(BEATS_MAX);
+  localparam int unsigned BITS_W = $clog2(RE_BYTES + 1);
+  localparam int unsigned KEEP_COUNT_W = $clog2(BEAT_BYTES + 1);
+
+  // Output tuser bits
+  localparam int unsigned U_FIRST_BEAT = 0;
+  localparam int unsigned U_ERASED = 1;
+  localparam int unsigned U_TIGHTENED = 2;
+  localparam int unsigned U_WATCHDOG = 3;
+  localparam int unsigned U_CLIPPED = 4;
+  localparam int unsigned U_RANK_DEF = 5;
+  localparam int unsigned U_CAPPED = 6;
+  localparam int unsigned U_RECOMPUTED = 7;
+  localparam int unsigned U_PRB_ERASED = 8;
+  localparam int unsigned U_FIRST_PRB = 9;
+  localparam int unsigned U_FIRST_JOB = 10;
+  localparam int unsigned U_LAST_JOB = 11;
+  localparam int unsigned U_ABORTED = 12;
+  localparam int unsigned U_PRB = 13;
+  localparam int unsigned U_TAG = U_PRB + PRB_W;
+
+  // Counts of the job in progress
+  typedef struct packed {
+    logic [15:0] re_count;
+    logic [15:0] erased_count;
+    logic [23:0] clip_count;
+    logic [PRB_W-1:0] capped_prbs;
+    logic [PRB_W-1:0] recomputed_prbs;
+    logic [PRB_W-1:0] rank_def_prbs;
+    logic [PRB_W-1:0] erased_prbs;
+    logic flagged;
+    logic aborted;
+  } tally_t;
+
+  logic token_valid;
+  logic token_ready;
+  tdm_llr_t token;
+
+  logic token_aborted;
+  logic token_erased;
+  logic [BITS_W-1:0] token_bits;
+  logic [BEAT_W-1:0] token_last_beat;
+  logic [KEEP_COUNT_W-1:0] token_keep_count;
+  logic [RE_BYTES-1:0][LLR_W-1:0] token_bytes;
+  logic [AXIS_OUT_USER_W-1:0] token_user;
+  tally_t tally;
+  tally_t tally_next;
+  tdm_record_t token_record;
+
+  logic cur_valid;
+  logic cur_marker;
+  logic [RE_BYTES-1:0][LLR_W-1:0] cur_bytes;
+  logic [BEAT_W-1:0] cur_beat;
+  logic [BEAT_W-1:0] cur_last_beat;
+  logic [AXIS_OUT_KEEP_W-1:0] cur_last_keep;
+  logic [AXIS_OUT_USER_W-1:0] cur_user;
+  logic cur_first_of_prb;
+  logic cur_first_of_job;
+  logic cur_last_of_prb;
+  logic cur_last_of_job;
+  tdm_record_t cur_record;
+  logic cur_final;
+  logic cur_carries_record;
+  logic cur_load;
+
+  logic out_valid;
+  logic out_beat;
+  logic out_re_end;
+  logic out_has_record;
+  tdm_record_t out_record;
+  logic out_leave;
+  logic out_load;
+  logic record_room;
+
+  logic record_valid;
+  logic record_ready;
+  tdm_record_t record_data;
+  logic re_done;
+  logic unused;
+
+  // Settings, queue view and RE index are not needed here
+  assign unused = ^{ctl.cfg, ctl.abort, ctl.inject, ctl.queue_valid, ctl.queue_tag, token.re_idx};
+
+  // Input buffer keeps llr_i.ready off the output handshake path
+  tdm_elastic #(
+    .T (tdm_llr_t)
+  ) u_input (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (llr_i.valid),
+    .in_ready  (llr_i.ready),
+    .in_data   (llr_i.data),
+    .out_valid (token_valid),
+    .out_ready (token_ready),
+    .out_data  (token)
+  );
+
+  // Size of the RE from its job's layers
+  always_comb begin
+    token_bits = '0;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      if (LAYER_W'(l) < token.job.layers) begin
+        token_bits = token_bits + BITS_W'({mod_half_bits(token.job.mods[l]), 1'b0});
+      end
+    end
+  end
+
+  always_comb begin
+    logic [BITS_W-1:0] bits_less_one;
+    bits_less_one = (token_bits == '0) ? '0 : token_bits - 1'b1;
+    token_last_beat = BEAT_W'(bits_less_one >> $clog2(BEAT_BYTES));
+    token_keep_count = KEEP_COUNT_W'(token_bits - BITS_W'({token_last_beat, 4'b0000}));
+  end
+
+  // Erasure and byte masking
+  assign token_aborted = ctl.ended[token.job.seq];
+  assign token_erased = token.flags.erased || token.prb_flags.erased || token_aborted;
+
+  always_comb begin
+    for (int n = 0; n < RE_BYTES; n++) begin
+      token_bytes[n] = (!token_erased && BITS_W'(n) < token_bits) ? token.llr[n] : '0;
+    end
+  end
+
+  // Flags shared by every beat of the RE
+  always_comb begin
+    token_user = '0;
+    token_user[U_ERASED] = token_erased;
+    token_user[U_TIGHTENED] = token.flags.tightened && !token_erased;
+    token_user[U_WATCHDOG] = token.flags.watchdog && !token_erased;
+    token_user[U_CLIPPED] = token.clipped && !token_erased;
+    token_user[U_RANK_DEF] = token.prb_flags.rank_def;
+    token_user[U_CAPPED] = token.prb_flags.capped;
+    token_user[U_RECOMPUTED] = token.prb_flags.recomputed;
+    token_user[U_PRB_ERASED] = token.prb_flags.erased;
+    token_user[U_ABORTED] = token_aborted;
+    token_user[U_PRB +: PRB_W] = token.prb;
+    token_user[U_TAG +: TAG_W] = token.job.tag;
+  end
+
+  // Job counts, the marker of an ended job adds nothing but the abort
+  always_comb begin
+    tally_t base;
+    logic present;
+    logic prb_start;
+    base = token.flags.first_of_job ? '0 : tally;
+    present = !token.flags.marker;
+    prb_start = present && token.flags.first_of_prb;
+    tally_next = base;
+    tally_next.re_count = base.re_count + 16'(present);
+    tally_next.erased_count = base.erased_count + 16'(present && token_erased);
+    tally_next.clip_count = base.clip_count
+                          + ((present && !token_erased) ? 24'(token.clip_count) : 24'd0);
+    tally_next.capped_prbs = base.capped_prbs + PRB_W'(prb_start && token.prb_flags.capped);
+    tally_next.recomputed_prbs = base.recomputed_prbs
+                               + PRB_W'(prb_start && token.prb_flags.recomputed);
+    tally_next.rank_def_prbs = base.rank_def_prbs + PRB_W'(prb_start && token.prb_flags.rank_def);
+    tally_next.erased_prbs = base.erased_prbs + PRB_W'(prb_start && token.prb_flags.erased);
+    tally_next.flagged = base.flagged
+                       || (present && (token_erased || token.flags.tightened
+                                       || token.flags.watchdog || (token.prb_flags != '0)));
+    tally_next.aborted = base.aborted || token_aborted;
+  end
+
+  always_comb begin
+    token_record = '0;
+    token_record.tag = token.job.tag;
+    token_record.status = tally_next.aborted ? STATUS_ABORTED
+                        : tally_next.flagged ? STATUS_FLAGGED : STATUS_OK;
+    token_record.re_count = tally_next.re_count;
+    token_record.erased_count = tally_next.erased_count;
+    token_record.clip_count = tally_next.clip_count;
+    token_record.capped_prbs = tally_next.capped_prbs;
+    token_record.recomputed_prbs = tally_next.recomputed_prbs;
+    token_record.rank_def_prbs = tally_next.rank_def_prbs;
+    token_record.erased_prbs = tally_next.erased_prbs;
+  end
+
+  // Beat stage: one beat per cycle into the output register
+  assign cur_final = cur_marker || (cur_beat == cur_last_beat);
+  assign cur_carries_record = cur_final && cur_last_of_job;
+  assign out_leave = out_valid && (!out_beat || m_axis_llr_tready);
+
+  // A record may enter the output register only when its path to record_o is clear
+  assign record_room = (!record_valid || record_ready) && !(out_valid && out_has_record);
+  assign out_load = cur_valid && (!out_valid || out_leave)
+                  && (!cur_carries_record || record_room);
+  assign token_ready = !cur_valid || (out_load && cur_final);
+  assign cur_load = token_valid && token_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cur_valid <= 1'b0;
+      cur_beat <= '0;
+      tally <= '0;
+    end else begin
+      if (cur_load) begin
+        cur_valid <= 1'b1;
+        cur_beat <= '0;
+        tally <= token.flags.last_of_job ? '0 : tally_next;
+      end else if (out_load) begin
+        cur_valid <= !cur_final;
+        cur_beat <= cur_beat + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cur_load) begin
+      cur_marker <= token.flags.marker;
+      cur_bytes <= token_bytes;
+      cur_last_beat <= token_last_beat;
+      cur_last_keep <= AXIS_OUT_KEEP_W'((AXIS_OUT_KEEP_W + 1)'(1) << token_keep_count) - 1'b1;
+      cur_user <= token_user;
+      cur_first_of_prb <= token.flags.first_of_prb;
+      cur_first_of_job <= token.flags.first_of_job;
+      cur_last_of_prb <= token.flags.last_of_prb;
+      cur_last_of_job <= token.flags.last_of_job;
+      cur_record <= token_record;
+    end
+  end
+
+  // Output register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      out_beat <= 1'b0;
+      out_re_end <= 1'b0;
+      out_has_record <= 1'b0;
+    end else if (out_load) begin
+      out_valid <= 1'b1;
+      out_beat <= !cur_marker;
+      out_re_end <= !cur_marker && cur_final;
+      out_has_record <= cur_carries_record;
+    end else if (out_leave) begin
+      out_valid <= 1'b0;
+      out_has_record <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      logic first;
+      first = (cur_beat == '0);
+      m_axis_llr_tdata <= cur_bytes[BEAT_BYTES*cur_beat +: BEAT_BYTES];
+      m_axis_llr_tkeep <= (cur_beat == cur_last_beat) ? cur_last_keep : '1;
+      m_axis_llr_tuser <= cur_user;
+      m_axis_llr_tuser[U_FIRST_BEAT] <= first;
+      m_axis_llr_tuser[U_FIRST_PRB] <= first && cur_first_of_prb;
+      m_axis_llr_tuser[U_FIRST_JOB] <= first && cur_first_of_job;
+      m_axis_llr_tuser[U_LAST_JOB] <= cur_final && cur_last_of_job;
+      m_axis_llr_tlast <= cur_final && cur_last_of_prb;
+      out_record <= cur_record;
+    end
+  end
+
+  assign m_axis_llr_tvalid = rst_n && out_valid && out_beat;
+
+  // Completion record once the job's last beat is taken
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_valid <= 1'b0;
+    end else if (out_leave && out_has_record) begin
+      record_valid <= 1'b1;
+    end else if (record_ready) begin
+      record_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_leave && out_has_record) begin
+      record_data <= out_record;
+    end
+  end
+
+  assign record_ready = record_o.ready;
+  assign record_o.valid = record_valid;
+  assign record_o.data = record_data;
+
+  // RE count for the performance counter
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      re_done <= 1'b0;
+    end else begin
+      re_done <= out_leave && out_beat && out_re_end;
+    end
+  end
+
+  assign ctl.prb_done = re_done;
+  assign ctl.busy = token_valid || cur_valid || out_valid || record_valid;
+  assign ctl.event_hit = '0;
+  assign ctl.event_info = '0;
+
+endmodule
