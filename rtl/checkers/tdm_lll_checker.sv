@@ -157,7 +157,7 @@ module tdm_lll_checker
     !$isunknown(qr_valid))
   else $error("qr_i valid is unknown");
 
-  // Entry words in order, ending with a commit or a drop
+  // Commit only with the last word
   a_commit_last : assert property (@(posedge clk) disable iff (!rst_n)
     wr_valid && wr_commit |-> wr_addr == SADDR_W'(STATE_WORDS - 1) && !wr_drop)
   else $error("commit not on the last word");

@@ -249,7 +249,8 @@ module tdm_lll_core
     return rounded[VAL_W-1:0];
   endfunction
 
-  // Shared reciprocal square root
+  // Shared reciprocal square root. It starts on every Lovasz test, before the outcome is
+  // known, to shorten a swap. The tag tells the current result from an older one.
   tdm_rsqrt #(
     .IN_W  (N2_W),
     .TAG_W (RSQRT_TAG_W)
@@ -728,7 +729,7 @@ module tdm_lll_core
         end
       end
 
-      // Rows of R_red; the pivot column takes the exact new diagonal
+      // Write rows of R_red, with the exact new diagonal in the pivot column
       ST_ROT_Q: begin
         for (int lane = 0; lane < MAX_LAYERS; lane++) begin
           if (lane == int'(p_idx) - 1) begin
@@ -745,7 +746,7 @@ module tdm_lll_core
         end
       end
 
-      // Rows of Qh_red and the reciprocals
+      // Write rows of Qh_red and the reciprocals
       ST_ROT_S: begin
         for (int lane = 0; lane < NUM_ANT; lane++) begin
           q_re[p_idx-IDX_W'(1)][lane] <= rot_top_re[lane];
