@@ -245,8 +245,9 @@ module tdm_ctl
   assign write_error = !mapped(write_word);
   assign read_error = !mapped(read_word);
 
-  function automatic logic write_to(logic [WORD_W-1:0] word);
-    return write_en && (write_word == word);
+  function automatic logic write_to(logic enable, logic [WORD_W-1:0] actual,
+                                    logic [WORD_W-1:0] word);
+    return enable && (actual == word);
   endfunction
 
   // Settings
@@ -258,11 +259,11 @@ module tdm_ctl
       tight_shift <= SHIFT_DEFAULT;
       llr_clip <= LLR_CLIP_DEFAULT;
     end else begin
-      if (write_to(A_WATCHDOG)) watchdog_limit <= write_data[WDOG_W-1:0];
-      if (write_to(A_RE_INTERVAL)) re_interval <= write_data[INTERVAL_W-1:0];
-      if (write_to(A_WATERMARK)) watermark <= write_data[WATERMARK_W-1:0];
-      if (write_to(A_TIGHT_SHIFT)) tight_shift <= write_data[SHIFT_W-1:0];
-      if (write_to(A_LLR_CLIP)) llr_clip <= write_data[LLR_MAG_W-1:0];
+      if (write_to(write_en, write_word, A_WATCHDOG)) watchdog_limit <= write_data[WDOG_W-1:0];
+      if (write_to(write_en, write_word, A_RE_INTERVAL)) re_interval <= write_data[INTERVAL_W-1:0];
+      if (write_to(write_en, write_word, A_WATERMARK)) watermark <= write_data[WATERMARK_W-1:0];
+      if (write_to(write_en, write_word, A_TIGHT_SHIFT)) tight_shift <= write_data[SHIFT_W-1:0];
+      if (write_to(write_en, write_word, A_LLR_CLIP)) llr_clip <= write_data[LLR_MAG_W-1:0];
     end
   end
 
@@ -284,7 +285,7 @@ module tdm_ctl
       desc <= '0;
     end else begin
       for (int w = 0; w < 4; w++) begin
-        if (write_to(A_DESC0 + WORD_W'(w))) begin
+        if (write_to(write_en, write_word, A_DESC0 + WORD_W'(w))) begin
           desc[w] <= write_data;
         end
       end
@@ -339,7 +340,7 @@ module tdm_ctl
     end
   end
 
-  assign push_write = write_to(A_PUSH);
+  assign push_write = write_to(write_en, write_word, A_PUSH);
   assign push_accept = push_write && (push_reason == REJ_NONE);
 
   always_ff @(posedge clk) begin
@@ -358,7 +359,7 @@ module tdm_ctl
   end
 
   // Abort and parity injection pulses
-  assign abort_write = write_to(A_CONTROL) && write_data[0];
+  assign abort_write = write_to(write_en, write_word, A_CONTROL) && write_data[0];
   assign flush_write = abort_write && write_data[1];
 
   always_ff @(posedge clk) begin
@@ -367,7 +368,7 @@ module tdm_ctl
       inject_pulse <= '0;
     end else begin
       abort_pulse <= abort_write;
-      inject_pulse <= write_to(A_INJECT) ? write_data[2:0] : '0;
+      inject_pulse <= write_to(write_en, write_word, A_INJECT) ? write_data[2:0] : '0;
     end
   end
 
@@ -404,7 +405,7 @@ module tdm_ctl
                      && (run_count == '0 || ring_count >= COUNT_W'(RING_DEPTH));
   assign record_write = record_arrived && !record_lost;
   assign record_retire = record_arrived && (run_count != '0);
-  assign ring_pop = write_to(A_REC_POP);
+  assign ring_pop = write_to(write_en, write_word, A_REC_POP);
   assign flush_count = flush_write ? queue_count : '0;
 
   tdm_ctl_ring u_ring (
@@ -454,12 +455,12 @@ module tdm_ctl
     end
   end
 
-  assign log_pop = write_to(A_LOG_POP);
-  assign log_overflow_clear = write_to(A_LOG_STATUS) && write_data[8];
+  assign log_pop = write_to(write_en, write_word, A_LOG_POP);
+  assign log_overflow_clear = write_to(write_en, write_word, A_LOG_STATUS) && write_data[8];
 
   always_comb begin
     for (int e = 0; e < NUM_EVENTS; e++) begin
-      counter_clear[e] = write_to(A_EVENT_COUNT + WORD_W'(e));
+      counter_clear[e] = write_to(write_en, write_word, A_EVENT_COUNT + WORD_W'(e));
     end
   end
 
@@ -514,12 +515,12 @@ module tdm_ctl
       irq_enable <= '0;
       irq <= 1'b0;
     end else begin
-      if (write_to(A_IRQ_STATUS)) begin
+      if (write_to(write_en, write_word, A_IRQ_STATUS)) begin
         irq_status <= (irq_status & ~write_data[IRQ_W-1:0]) | irq_set;
       end else begin
         irq_status <= irq_status | irq_set;
       end
-      if (write_to(A_IRQ_ENABLE)) begin
+      if (write_to(write_en, write_word, A_IRQ_ENABLE)) begin
         irq_enable <= write_data[IRQ_W-1:0];
       end
       irq <= |(irq_status & irq_enable);
@@ -527,7 +528,7 @@ module tdm_ctl
   end
 
   // Performance counters
-  assign perf_clear = write_to(A_PERF_CLEAR);
+  assign perf_clear = write_to(write_en, write_word, A_PERF_CLEAR);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
