@@ -1,0 +1,4 @@
+rtl/llr/tdm_llr_bank.sv
+rtl/llr/tdm_llr_metric.sv
+rtl/llr/tdm_llr_soft.sv
+rtl/llr/tdm_llr.sv

@@ -1,0 +1,417 @@
+"""tdm_llr against the bit-true model's LLR function."""
+
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+from tdm_model import Config, Job, bittrue as bt, stimulus
+from tdm_model import constellation as con
+import tdm_words as tw
+
+CLOCK_NS = 2
+SLOT_TIMEOUT = 200000
+
+
+class Item:
+    """One token with its y0 word and the output expected for it (None when dropped)."""
+
+    def __init__(self, token, y0, expected):
+        self.token = token
+        self.y0 = y0
+        self.expected = expected
+
+
+class Prb:
+    """One PRB: its bank words (None for a bank-less PRB) and its tokens."""
+
+    def __init__(self, words=None, erase=False):
+        self.words = words
+        self.erase = erase
+        self.items = []
+        self.bank = 0
+        self.loaded = False
+
+
+class Bench:
+    def __init__(self, dut, seed, in_stall=0.3, out_stall=0.3, clip=127):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.in_stall = in_stall
+        self.out_stall = out_stall
+        self.clip = clip
+        self.expected = []
+        self.received = 0
+        self.got = []
+
+    async def start(self):
+        dut = self.dut
+        Clock(dut.clk, CLOCK_NS, unit="ns").start()
+        for name in ("list_valid", "list_data", "y0_valid", "y0_data", "load_wr_valid",
+                     "load_wr_bank", "load_wr_addr", "load_wr_data", "load_set_valid",
+                     "load_set_erase", "llr_ready"):
+            getattr(dut, name).value = 0
+        dut.llr_clip.value = self.clip
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 5)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+
+    async def loader(self, prbs):
+        dut = self.dut
+        bank = 0
+        for prb in prbs:
+            if prb.words is None:
+                continue
+            prb.bank = bank
+            while True:
+                await ReadOnly()
+                free = int(dut.load_bank_free.value)
+                await RisingEdge(dut.clk)
+                if (free >> bank) & 1:
+                    break
+            for addr, word in ([] if prb.erase else prb.words):
+                dut.load_wr_valid.value = 1
+                dut.load_wr_bank.value = bank
+                dut.load_wr_addr.value = addr
+                dut.load_wr_data.value = word
+                await RisingEdge(dut.clk)
+            dut.load_wr_valid.value = 0
+            dut.load_wr_bank.value = bank
+            dut.load_set_valid.value = 1
+            dut.load_set_erase.value = int(prb.erase)
+            await RisingEdge(dut.clk)
+            dut.load_set_valid.value = 0
+            dut.load_set_erase.value = 0
+            prb.loaded = True
+            bank ^= 1
+
+    async def drive(self, valid, ready, data, words, waits=None):
+        dut = self.dut
+        for index, word in enumerate(words):
+            while self.rng.random() < self.in_stall:
+                await RisingEdge(dut.clk)
+
+            # The front end sends the last token of a PRB only once its banks are loaded
+            while waits is not None and waits[index] is not None and not waits[index].loaded:
+                await RisingEdge(dut.clk)
+            getattr(dut, valid).value = 1
+            getattr(dut, data).value = word
+            while True:
+                await ReadOnly()
+                taken = int(getattr(dut, ready).value)
+                await RisingEdge(dut.clk)
+                if taken:
+                    break
+            getattr(dut, valid).value = 0
+
+    async def monitor(self, total):
+        dut = self.dut
+        idle = 0
+        while self.received < total:
+            dut.llr_ready.value = int(self.rng.random() >= self.out_stall)
+            await ReadOnly()
+            fire = int(dut.llr_valid.value) and int(dut.llr_ready.value)
+            word = int(dut.llr_data.value) if fire else 0
+            await RisingEdge(dut.clk)
+            idle = 0 if fire else idle + 1
+            assert idle < SLOT_TIMEOUT, f"no output for {SLOT_TIMEOUT} cycles after {self.received} REs"
+            if fire:
+                got = tw.llr_fields(word)
+                self.got.append(got)
+                self.check(got)
+        dut.llr_ready.value = 0
+
+    def check(self, got):
+        expected = self.expected[self.received]
+        index = self.received
+        self.received += 1
+        for name in ("prb", "re_idx", "clipped", "clip_count"):
+            assert got[name] == expected[name], \
+                f"RE {index}: {name} {got[name]} != {expected[name]}"
+        for name, value in expected["flags"].items():
+            assert got["flags"][name] == value, f"RE {index}: flag {name} {got['flags'][name]} != {value}"
+        for name, value in expected["prb_flags"].items():
+            assert got["prb_flags"][name] == value, \
+                f"RE {index}: PRB flag {name} {got['prb_flags'][name]} != {value}"
+        assert got["job"]["tag"] == expected["tag"], f"RE {index}: job tag"
+        assert got["llr"] == expected["llr"], \
+            f"RE {index}: LLR bytes\n got {got['llr']}\n exp {expected['llr']}"
+        if index % 50 == 0:
+            self.dut._log.info("RE %d matches the model", index)
+
+    async def run(self, prbs, tokens_only_after=0):
+        items = [item for prb in prbs for item in prb.items]
+        self.expected = [item.expected for item in items if item.expected is not None]
+        self.received = 0
+        total = len(self.expected)
+        self.dut._log.info("%d PRBs, %d tokens, %d outputs", len(prbs), len(items), total)
+        waits = []
+        for prb in prbs:
+            for number, item in enumerate(prb.items):
+                last = number == len(prb.items) - 1
+                waits.append(prb if last and prb.words is not None else None)
+        cocotb.start_soon(self.loader(prbs))
+        tokens = cocotb.start_soon(self.drive("list_valid", "list_ready", "list_data",
+                                              [item.token for item in items], waits))
+        sides = cocotb.start_soon(self.drive("y0_valid", "y0_ready", "y0_data",
+                                             [item.y0 for item in items]))
+        await self.monitor(total)
+        await tokens
+        await sides
+        for _ in range(60):
+            await RisingEdge(self.dut.clk)
+        assert int(self.dut.llr_valid.value) == 0, "extra output"
+        assert int(self.dut.busy.value) == 0, "unit still busy"
+        assert int(self.dut.load_bank_free.value) == 3, "a bank was not released"
+
+
+def flags(**values):
+    base = {name: 0 for name, _ in tw.RE_FLAGS}
+    base.update(values)
+    return base
+
+
+def expected_of(job, prb, re_idx, token_flags, prb_flags, llr=None, clip_count=0, close=0,
+                marked=0):
+    out_flags = dict(token_flags)
+    erased = token_flags["erased"] or token_flags["marker"] or marked
+    out_flags["erased"] = int(bool(erased))
+    out_flags["last_of_prb"] = int(bool(token_flags["last_of_prb"] or close))
+    out_prb = dict(prb_flags)
+    if marked:
+        out_prb["erased"] = 1
+    return {
+        "tag": job.tag, "prb": prb, "re_idx": re_idx, "flags": out_flags, "prb_flags": out_prb,
+        "llr": [0] * 64 if erased or llr is None else list(llr),
+        "clip_count": 0 if erased else clip_count, "clipped": int(bool(clip_count)) if not erased else 0,
+    }
+
+
+def random_job(rng, **overrides):
+    layers = overrides.pop("layers", rng.randint(1, 8))
+    mods = tuple(rng.randint(0, 3) for _ in range(layers))
+    values = dict(layers=layers, mods=mods, m=rng.choice([1, 2, 4, 8, rng.randint(1, 8)]),
+                  c=rng.randint(16, 120), adaptive_en=0, lll_en=rng.randint(0, 1),
+                  llr_scale=rng.choice([16, 16, 8, 40, 255]), tag=rng.randint(0, 255),
+                  seq=rng.randint(0, 15))
+    values.update(overrides)
+    return Job(**values)
+
+
+def channel_state(rng, job, ebn0):
+    generator = np.random.default_rng(rng.randint(0, 1 << 30))
+    H = stimulus.rayleigh_channel(generator, job.layers)
+    case = stimulus.transmit(generator, H, job, ebn0, 64)
+    state = bt.prepare(case.H_q, case.nvar_q, job)
+    return state, case.y_q, case.nvar_q
+
+
+def perturb(rng, symbols, layers, spread):
+    """A list with extra candidates near or far from the search result, ties included."""
+    result = [list(sym) for sym in symbols]
+    while len(result) < 8 and rng.random() < 0.7:
+        source = list(rng.choice(result))
+        for level in range(2 * layers):
+            if rng.random() < 0.3:
+                source[level] += rng.randint(-spread, spread)
+        result.append(source)
+    if rng.random() < 0.3 and len(result) < 8:
+        result.append(list(result[rng.randrange(len(result))]))
+    rng.shuffle(result[1:])
+    return result[:8]
+
+
+def build_prb(rng, job, prb_index, count, clip, ebn0=20.0, spread=0, header_flags=None,
+              token_prb_flags=None, erased_res=()):
+    state, y, nvar = channel_state(rng, job, ebn0)
+    words = tw.state_words(state, job, prb=prb_index, flags=header_flags)
+    prb = Prb(tw.llr_words(words))
+    header = {"erased": int(state.erased), "rank_def": int(state.rank_def),
+              "capped": int(state.prb_capped), "recomputed": 0}
+    header.update(header_flags or {})
+    token_prb = token_prb_flags or {}
+    out_prb = {name: int(header.get(name, 0) or token_prb.get(name, 0)) for name, _ in tw.PRB_FLAGS}
+    cfg = Config(llr_clip=clip)
+    for re_idx in range(count):
+        y0, y_red = bt.frontend(state, y[re_idx % len(y)])
+        result = bt.search(state, y_red, job, job.c, cfg.watchdog_limit)
+        symbols = result.symbols
+        if spread:
+            symbols = perturb(rng, symbols, job.layers, spread)
+        last = int(re_idx == count - 1)
+        token_flags = flags(first_of_prb=int(re_idx == 0), last_of_prb=last,
+                            erased=int(re_idx in erased_res))
+        out = bt.llr(state, y0, [(0, sym) for sym in symbols], job, clip)
+        token = tw.token_word(job, prb_index, re_idx, token_flags, token_prb,
+                              count=len(symbols), symbols=symbols)
+        prb.items.append(Item(token, tw.y0_word(y0),
+                              expected_of(job, prb_index, re_idx, token_flags, out_prb,
+                                          out.llr, out.clip_count)))
+    return prb
+
+
+def set_bank_bits(prbs):
+    """Give every token the bank of its PRB, the way the front end alternates them."""
+    bank = 0
+    for prb in prbs:
+        if prb.words is None:
+            continue
+        for item in prb.items:
+            fields = tw.unpack(tw.TOKEN, item.token)
+            fields["flags"]["bank"] = bank
+            item.token = tw.pack(tw.TOKEN, fields)
+            if item.expected is not None:
+                item.expected["flags"]["bank"] = bank
+        bank ^= 1
+
+
+@cocotb.test()
+async def test_model_lists(dut):
+    """Search-result lists of random channels, every layer count, mixed modulations."""
+    bench = Bench(dut, seed=11)
+    await bench.start()
+    rng = random.Random(101)
+    prbs = []
+    for index in range(12):
+        job = random_job(rng, layers=1 + index % 8)
+        prbs.append(build_prb(rng, job, index, rng.randint(3, 8), 127))
+        dut._log.info("PRB %d: %d layers, mods %s, M %d, LLL %d", index, job.layers,
+                      job.mods[:job.layers], job.m, job.lll_en)
+    set_bank_bits(prbs)
+    await bench.run(prbs)
+
+
+@cocotb.test()
+async def test_clipping_and_ties(dut):
+    """Lists with far-off candidates (clipping), duplicates and equal metrics."""
+    bench = Bench(dut, seed=12, in_stall=0.1, out_stall=0.1)
+    await bench.start()
+    rng = random.Random(202)
+    prbs = []
+    for index in range(10):
+        job = random_job(rng, m=8)
+        prbs.append(build_prb(rng, job, index, 8, 127, spread=rng.choice([1, 3, 12])))
+    set_bank_bits(prbs)
+    await bench.run(prbs)
+
+
+@cocotb.test()
+async def test_clip_register_and_gain(dut):
+    """A small LLR clip, a zero LLR scale and M = 1 (every counter-hypothesis missing)."""
+    bench = Bench(dut, seed=13, clip=20)
+    await bench.start()
+    rng = random.Random(303)
+    prbs = []
+    for index, overrides in enumerate([dict(llr_scale=0), dict(m=1), dict(llr_scale=255, m=8),
+                                       dict(llr_scale=1)]):
+        job = random_job(rng, **overrides)
+        prbs.append(build_prb(rng, job, index, 6, 20, spread=2))
+    set_bank_bits(prbs)
+    await bench.run(prbs)
+
+
+@cocotb.test()
+async def test_erasures_and_closers(dut):
+    """Erased REs, banks loaded as erased, markers, closing markers and bank-less PRBs."""
+    bench = Bench(dut, seed=14)
+    await bench.start()
+    rng = random.Random(404)
+    prbs = []
+    job = random_job(rng, layers=4)
+
+    # Normal PRB with erased REs inside, first and last included
+    prbs.append(build_prb(rng, job, 0, 6, 127, erased_res=(0, 3, 5)))
+
+    # PRB whose bank was loaded as erased
+    marked = build_prb(rng, job, 1, 5, 127)
+    marked.erase = True
+    for item in marked.items:
+        fields = tw.unpack(tw.TOKEN, item.token)
+        item.expected = expected_of(job, 1, fields["re_idx"], fields["flags"],
+                                    {"erased": 0, "rank_def": 0, "capped": 0, "recomputed": 0},
+                                    marked=1)
+    prbs.append(marked)
+
+    # Bank-less PRB of an ended job: erased tokens, the last one closed through the y0 word
+    bankless = Prb(None)
+    for re_idx in range(4):
+        token_flags = flags(first_of_prb=int(re_idx == 0), erased=1, bank=1)
+        close = int(re_idx == 3)
+        bankless.items.append(Item(tw.token_word(job, 2, re_idx, token_flags),
+                                   tw.y0_word(np.zeros((8, 2)), close_prb=close),
+                                   expected_of(job, 2, re_idx, token_flags, {}, close=close)))
+    prbs.append(bankless)
+
+    # Orphan PRB closed by a marker that leaves nothing behind
+    orphan = build_prb(rng, job, 3, 1, 127)
+    closer_flags = flags(marker=1, erased=1, last_of_prb=1)
+    orphan.items = [Item(tw.token_word(job, 3, 0, closer_flags), tw.y0_word(np.zeros((8, 2))),
+                         None)]
+    prbs.append(orphan)
+
+    # Job end marker
+    end = Prb(None)
+    end_flags = flags(marker=1, erased=1, last_of_job=1)
+    end.items.append(Item(tw.token_word(job, 3, 0, end_flags), tw.y0_word(np.zeros((8, 2))),
+                          expected_of(job, 3, 0, end_flags, {})))
+    prbs.append(end)
+
+    # Normal PRB afterwards reuses the banks
+    prbs.append(build_prb(rng, random_job(rng), 4, 5, 127))
+    prbs.append(build_prb(rng, random_job(rng), 5, 5, 127))
+    set_bank_bits(prbs)
+    await bench.run(prbs)
+
+
+@cocotb.test()
+async def test_py3gpp_mapping(dut):
+    """Noise-free identity channel: LLR signs give back the bits mapped by py3gpp."""
+    from py3gpp import nrSymbolModulate
+
+    bench = Bench(dut, seed=15, in_stall=0.0, out_stall=0.0)
+    await bench.start()
+    rng = random.Random(505)
+    names = {0: "QPSK", 1: "16QAM", 2: "64QAM", 3: "256QAM"}
+    prbs = []
+    sent_bits = []
+    for index, mod in enumerate([0, 1, 2, 3, 3, 2]):
+        layers = 1 if index < 4 else 2
+        job = Job(layers=layers, mods=(mod,) * layers, m=4, c=64, lll_en=0, llr_scale=16,
+                  tag=index, seq=index)
+        H = np.zeros((8, layers), dtype=complex)
+        for layer in range(layers):
+            H[layer, layer] = 1.0
+        nvar = 1e-3
+        state = bt.prepare(stimulus.channel_words(H), stimulus.quantize_nvar(nvar), job)
+        prb = Prb(tw.llr_words(tw.state_words(state, job, prb=index)))
+        for re_idx in range(4):
+            bits = [rng.randint(0, 1) for _ in range(con.BITS[mod] * layers)]
+            symbols = np.asarray(nrSymbolModulate(np.array(bits, dtype=np.int8), names[mod]))
+            y = np.zeros(8, dtype=complex)
+            y[:layers] = symbols
+            y0, y_red = bt.frontend(state, stimulus.quantize(y))
+            result = bt.search(state, y_red, job, job.c, 8)
+            out = bt.llr(state, y0, result, job, 127)
+            token_flags = flags(first_of_prb=int(re_idx == 0), last_of_prb=int(re_idx == 3))
+            token = tw.token_word(job, index, re_idx, token_flags, count=result.count,
+                                  symbols=result.symbols)
+            prb.items.append(Item(token, tw.y0_word(y0),
+                                  expected_of(job, index, re_idx, token_flags,
+                                              {"erased": 0, "rank_def": 0, "capped": 0,
+                                               "recomputed": 0}, out.llr, out.clip_count)))
+            sent_bits.append(bits)
+        prbs.append(prb)
+    set_bank_bits(prbs)
+    await bench.run(prbs)
+
+    # Independent check of the signs against the transmitted bits
+    assert len(bench.got) == len(sent_bits)
+    for index, got in enumerate(bench.got):
+        bits = sent_bits[index]
+        signs = [int(value < 0) for value in got["llr"][:len(bits)]]
+        assert signs == bits, f"RE {index}: LLR signs {signs} do not give the bits {bits}"
+        assert all(value != 0 for value in got["llr"][:len(bits)])
+    dut._log.info("py3gpp bits recovered from %d REs", len(sent_bits))

@@ -1,0 +1,99 @@
+// LLR unit checker
+
+module tdm_llr_checker
+  import tdm_pkg::*;
+(
+  input logic                        clk,
+  input logic                        rst_n,
+  input logic                        take_re,
+  input logic                        take_closer,
+  input logic                        needs_bank,
+  input logic                        token_bank,
+  input logic                        issue_free,
+  input logic [1:0]                  bank_valid,
+  input logic [1:0]                  closing,
+  input logic                        wr_valid,
+  input logic                        wr_bank,
+  input logic                        set_valid,
+  input logic [1:0]                  release_valid,
+  input logic [1:0]                  release_bank,
+  input logic                        out_valid,
+  input logic                        out_ready,
+  input logic [$bits(tdm_llr_t)-1:0] out_data
+);
+
+  tdm_llr_t result;
+  logic unused_fields;
+
+  assign result = tdm_llr_t'(out_data);
+  assign unused_fields = ^{result.job, result.prb, result.re_idx, result.prb_flags, result.flags};
+
+  // Output handshake
+  tdm_stream_checker #(
+    .WIDTH($bits(tdm_llr_t)),
+    .CHECK_RESET(1'b1)
+  ) u_out_stream (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid(out_valid),
+    .ready(out_ready),
+    .data(out_data)
+  );
+
+  // Bank rules
+  a_bank_valid_on_use : assert property (@(posedge clk) disable iff (!rst_n)
+    take_re && needs_bank |-> bank_valid[token_bank] && !closing[token_bank])
+  else $error("token took bank %0d before it was loaded", token_bank);
+
+  a_write_free_bank : assert property (@(posedge clk) disable iff (!rst_n)
+    wr_valid |-> !bank_valid[wr_bank])
+  else $error("word written into bank %0d while it is valid", wr_bank);
+
+  a_set_free_bank : assert property (@(posedge clk) disable iff (!rst_n)
+    set_valid |-> !bank_valid[wr_bank])
+  else $error("bank %0d set valid twice", wr_bank);
+
+  for (genvar port = 0; port < 2; port++) begin : g_release
+    a_release_valid_bank : assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid[port] |-> bank_valid[release_bank[port]])
+    else $error("bank %0d released while not valid", release_bank[port]);
+  end
+
+  a_one_issue : assert property (@(posedge clk) disable iff (!rst_n)
+    take_re |-> issue_free)
+  else $error("RE taken while the issue stage is busy");
+
+  a_closer_alone : assert property (@(posedge clk) disable iff (!rst_n)
+    !(take_re && take_closer))
+  else $error("RE and closing marker taken together");
+
+  // Erased words carry no LLR and no clip count
+  a_erased_zero : assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && result.flags.erased |-> result.llr == '0 && result.clip_count == '0)
+  else $error("erased RE with LLR bytes or clips");
+
+  a_clipped_flag : assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid |-> result.clipped == (result.clip_count != '0))
+  else $error("clipped flag disagrees with the clip count");
+
+endmodule
+
+bind tdm_llr tdm_llr_checker u_llr_checker (
+  .clk(clk),
+  .rst_n(rst_n),
+  .take_re(take_re),
+  .take_closer(take_closer),
+  .needs_bank(needs_bank),
+  .token_bank(token.flags.bank),
+  .issue_free(issue_free),
+  .bank_valid(bank_valid),
+  .closing(closing),
+  .wr_valid(load.wr_valid),
+  .wr_bank(load.wr_bank),
+  .set_valid(load.set_valid),
+  .release_valid(release_valid),
+  .release_bank(release_bank),
+  .out_valid(llr_o.valid),
+  .out_ready(llr_o.ready),
+  .out_data(llr_o.data)
+);
