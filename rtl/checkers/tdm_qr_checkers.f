@@ -1,0 +1,1 @@
+rtl/checkers/tdm_qr_checker.sv

@@ -1,0 +1,139 @@
+// QR checker
+
+module tdm_qr_checker
+  import tdm_pkg::*;
+(
+  input logic                  clk,
+  input logic                  rst_n,
+  input logic                  prb_valid,
+  input logic                  prb_ready,
+  input tdm_prb_info_t         prb_data,
+  input logic                  recompute_valid,
+  input logic                  recompute_ready,
+  input tdm_prb_info_t         recompute_data,
+  input logic                  chan_req,
+  input logic [CH_ENTRY_W-1:0] chan_entry,
+  input logic [ CH_ADDR_W-1:0] chan_addr,
+  input logic                  chan_gnt,
+  input logic                  out_valid,
+  input logic                  out_ready,
+  input tdm_qr_state_t         out_data,
+  input logic                  busy,
+  input logic [           1:0] root_pending
+);
+
+  // Handshakes
+  tdm_stream_checker #(
+    .WIDTH($bits(tdm_prb_info_t))
+  ) u_prb_stream (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid(prb_valid),
+    .ready(prb_ready),
+    .data(prb_data)
+  );
+
+  tdm_stream_checker #(
+    .WIDTH($bits(tdm_prb_info_t))
+  ) u_recompute_stream (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid(recompute_valid),
+    .ready(recompute_ready),
+    .data(recompute_data)
+  );
+
+  tdm_stream_checker #(
+    .WIDTH($bits(tdm_qr_state_t))
+  ) u_out_stream (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid(out_valid),
+    .ready(out_ready),
+    .data(out_data)
+  );
+
+  a_request_held : assert property (@(posedge clk) disable iff (!rst_n)
+    chan_req && !chan_gnt |=> chan_req && $stable(chan_entry) && $stable(chan_addr))
+  else $error("channel read request changed before its grant");
+
+  a_request_range : assert property (@(posedge clk) disable iff (!rst_n)
+    chan_req |-> chan_addr < CH_ADDR_W'(CH_BEATS))
+  else $error("channel read past the PRB at word %0d", $sampled(chan_addr));
+
+  a_one_root : assert property (@(posedge clk) disable iff (!rst_n)
+    root_pending <= 2'd1)
+  else $error("more than one root in flight");
+
+  a_busy_result : assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid |-> busy)
+  else $error("result offered while not busy");
+
+  // Shape of every result
+  logic shape_ok;
+  logic erased;
+  logic [MAX_LAYERS-1:0] seen;
+
+  assign erased = out_data.info.flags.erased;
+
+  always_comb begin
+    shape_ok = 1'b1;
+    seen = '0;
+    for (int row = 0; row < MAX_LAYERS; row++) begin
+      for (int col = 0; col < MAX_LAYERS; col++) begin
+        if (col < row || LAYER_W'(row) >= out_data.info.job.layers
+            || LAYER_W'(col) >= out_data.info.job.layers || erased) begin
+          if (out_data.r[row][col] != '0) begin
+            shape_ok = 1'b0;
+          end
+        end
+      end
+      if (LAYER_W'(row) < out_data.info.job.layers && !erased) begin
+        if (out_data.r[row][row].im != '0 || out_data.r[row][row].re <= 0) begin
+          shape_ok = 1'b0;
+        end
+        if (out_data.rcp[row].mant < RCP_MANT_W'(1 << 14) || out_data.rcp[row].mant > RCP_MANT_W'(1 << 15)) begin
+          shape_ok = 1'b0;
+        end
+        if (LAYER_W'(out_data.perm[row]) >= out_data.info.job.layers || seen[out_data.perm[row]]) begin
+          shape_ok = 1'b0;
+        end
+        seen[out_data.perm[row]] = 1'b1;
+      end else begin
+        if (out_data.perm[row] != '0 || out_data.rcp[row] != '0 || out_data.qh[row] != '0
+            || out_data.s[row] != '0 || out_data.reg_c[row] != '0) begin
+          shape_ok = 1'b0;
+        end
+      end
+    end
+    if (erased && (out_data.gain != '0 || out_data.info.flags.rank_def)) begin
+      shape_ok = 1'b0;
+    end
+  end
+
+  a_result_shape : assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid |-> shape_ok)
+  else $error("PRB %0d result is not upper triangular with a positive real diagonal and a permutation",
+              $sampled(out_data.info.prb));
+
+endmodule
+
+bind tdm_qr tdm_qr_checker u_qr_checker (
+  .clk(clk),
+  .rst_n(rst_n),
+  .prb_valid(prb_i.valid),
+  .prb_ready(prb_i.ready),
+  .prb_data(prb_data),
+  .recompute_valid(recompute_i.valid),
+  .recompute_ready(recompute_i.ready),
+  .recompute_data(recompute_data),
+  .chan_req(chan_rd.req),
+  .chan_entry(chan_rd.entry),
+  .chan_addr(chan_rd.addr),
+  .chan_gnt(chan_rd.gnt),
+  .out_valid(qr_o.valid),
+  .out_ready(qr_o.ready),
+  .out_data(out_data),
+  .busy(ctl.busy),
+  .root_pending(root_pending)
+);
