@@ -834,3 +834,114 @@ async def test_reset_in_traffic(dut):
         assert result & 0xF == 0 and (result >> 4) & 0xF == 0, "seq not restarted by reset"
         check_job(await bench.pop_job(), d, 0)
         await bench.reset()
+
+
+async def write_with(bench, addr, data, during_commit, before_commit=None):
+    """Write with AW and W together, driving other inputs around the commit cycle."""
+    dut = bench.dut
+    dut.s_axil_awaddr.value = addr
+    dut.s_axil_wdata.value = data
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wvalid.value = 1
+    if before_commit:
+        before_commit(True)
+    await RisingEdge(dut.clk)
+    dut.s_axil_awvalid.value = 0
+    dut.s_axil_wvalid.value = 0
+    if before_commit:
+        before_commit(False)
+    during_commit(True)
+    await RisingEdge(dut.clk)
+    during_commit(False)
+    dut.s_axil_bready.value = 1
+    await ReadOnly()
+    assert int(dut.s_axil_bvalid.value), "B expected two cycles after AW and W"
+    resp = int(dut.s_axil_bresp.value)
+    await RisingEdge(dut.clk)
+    dut.s_axil_bready.value = 0
+    return resp
+
+
+@cocotb.test()
+async def test_same_cycle_requests(dut):
+    """Pops, reads and pushes that meet a write, an entry or a job start."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(808)
+
+    def record_in(tag):
+        def drive(on):
+            dut.record_data.value = pack(RECORD, {"tag": tag})
+            dut.record_valid.value = int(on)
+        return drive
+
+    bench.log.info("REC_POP on an empty ring while a record is written")
+    for index in range(3):
+        await bench.push(good_desc(rng, tag=0x10 + index))
+        await bench.pop_job()
+    await write_with(bench, REC_POP, 0, record_in(0x10))
+    assert (await bench.status())["records"] == 1, "pop of an empty ring removed the new record"
+    assert (await bench.read_record())["tag"] == 0x10
+
+    bench.log.info("REC_POP of one record while the next is written")
+    await write_with(bench, REC_POP, 0, record_in(0x11))
+    status = await bench.status()
+    assert status["records"] == 1, f"{status}"
+    assert (await bench.read_record())["tag"] == 0x11
+
+    bench.log.info("read of REC0 in the cycle a record is written")
+    await bench.write_ok(REC_POP, 0)
+    dut.s_axil_araddr.value = REC[0]
+    dut.s_axil_arvalid.value = 1
+    record_in(0x12)(True)
+    await ReadOnly()
+    assert int(dut.s_axil_arready.value)
+    await RisingEdge(dut.clk)
+    dut.s_axil_arvalid.value = 0
+    record_in(0x12)(False)
+    dut.s_axil_rready.value = 1
+    await ReadOnly()
+    raced = int(dut.s_axil_rdata.value)
+    await RisingEdge(dut.clk)
+    dut.s_axil_rready.value = 0
+    assert raced == 0, f"read in the write cycle saw {raced:#x}"
+    assert (await bench.read_record())["tag"] == 0x12
+    await bench.write_ok(REC_POP, 0)
+
+    bench.log.info("LOG_POP on an empty log while an entry is written")
+
+    def event_from_lll(on):
+        hits = [0] * UNITS
+        infos = [0] * UNITS
+        if on:
+            hits[UNIT_LLL] = 1 << 6
+            infos[UNIT_LLL] = (0x5A << 9) | 17
+        bench.drive_events(hits, infos)
+
+    await write_with(bench, LOG_POP, 0, lambda on: None, before_commit=event_from_lll)
+    assert await bench.read_ok(LOG_STATUS) == 1, "pop of an empty log removed the new entry"
+    bench.log.info("LOG_POP of one entry while the next is written")
+    await write_with(bench, LOG_POP, 0, lambda on: None, before_commit=event_from_lll)
+    assert await bench.read_ok(LOG_STATUS) == 1
+    log = await bench.read_log()
+    assert log == [{"events": 1 << 6, "source": UNIT_LLL + 1, "reason": 0, "prb": 17,
+                    "tag": 0x5A}], f"{log}"
+
+    bench.log.info("push on a full queue in the cycle a job starts")
+    await bench.reset()
+    for index in range(16):
+        await bench.push(good_desc(rng, tag=index))
+
+    def start_job(on):
+        dut.job_ready.value = int(on)
+
+    for addr, word in zip(DESC, desc_words(good_desc(rng, tag=0xEE))):
+        await bench.write_ok(addr, word)
+    await write_with(bench, PUSH, 0, start_job)
+    result = await bench.read_ok(PUSH_RESULT)
+    assert result & 0xF == 1, f"push beside a job start: reason {result & 0xF}"
+    status = await bench.status()
+    assert status["queued"] == 15 and status["running"] == 1, f"{status}"
+    await bench.write_ok(PUSH, 0)
+    result = await bench.read_ok(PUSH_RESULT)
+    assert result & 0xF == 2, "ring must be full with 16 outstanding"
