@@ -536,7 +536,7 @@ Settings
 ~~~~~~~~
 
 ``WATCHDOG``, ``RE_INTERVAL``, ``WATERMARK``, ``TIGHT_SHIFT`` and ``LLR_CLIP`` reach every
-unit one cycle after the write. The units read them while they work on a job, so you
+unit two cycles after the write. The units read them while they work on a job, so you
 should change them only while ``STATUS.IDLE`` is 1. A change during a job takes effect at
 a point in the job that is not defined. The numerics document gives their arithmetic.
 
