@@ -1,0 +1,163 @@
+Ingest unit
+===========
+
+``tdm_ingest`` takes the channel and RE streams, checks their framing and keeps each PRB's data
+in a parity-protected buffer until the next unit needs it. Each stream first passes a two-entry
+input buffer, so ``tready`` comes from a flop and both streams take one beat per cycle. A framing
+block per stream applies the rules of the interface document (section "Framing errors") and turns
+the beats into commands for its buffer: open a PRB, store a word, close a PRB, drop a broken PRB,
+or send a range of PRBs erased.
+
+The channel side starts the oldest queued job when a start-of-job beat carries its tag. It pops
+the job from ``job_i`` and pushes it into a FIFO of 8 started jobs. The RE side takes its job from
+that FIFO at its own start-of-job beat, so the two streams can be in different jobs.
+
+Buffer organisation
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - buffer
+     - contents
+     - data macros
+     - parity
+   * - channel buffer
+     - 8 entries of 33 words of 64 bits, in two banks of 4 entries
+     - one ``fakeram_256x64`` per bank (132 of 256 words used)
+     - 4 bits per word, one per 16-bit field, 528 bits per bank in flops
+   * - RE buffer
+     - 192 REs of 256 bits, a circular buffer
+     - one ``fakeram7_256x256`` (192 of 256 words used)
+     - 8 bits per RE, one per antenna sample pair (I and Q), 1,536 bits in flops
+   * - started jobs
+     - 8 job records
+     - flops
+     - none
+   * - release queue
+     - 4 PRB entries of the RE side
+     - flops
+     - none
+
+The parity arrays sit behind the same RAM wrapper as the data and share its address and enables,
+so data and parity are read in the same cycle. They stay below 4,096 bits, so the wrapper keeps
+them in flops and no parity macro is needed. Parity is even.
+
+Channel entry ``e`` lies in bank ``e[0]``, which is the parity of its PRB number, at word
+``33 * e[2:1] + w`` of that bank. A PRB opens in the lowest free entry of its bank. When the bank
+has no free entry, the channel stream waits.
+
+Every PRB record on ``prb_o`` holds a channel entry, whether or not it is erased. An erased record
+holds an entry that is never written, so the front end can return every record's ``chan_entry``
+on ``chan_free_i`` in the same way. An entry is free again only when ``chan_free_i`` returns it.
+An index that is not held is ignored.
+
+Channel read port and arbitration
+---------------------------------
+
+Each bank is a one-port RAM. Stream writes are registered and always win their bank. A read
+request is granted in any cycle in which its bank is not being written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - ``chan_rd`` signals
+   * - ``t``
+     - ``req``, ``entry`` and ``addr`` are held by the requester. ``gnt`` is high in the same cycle
+       when bank ``entry[0]`` has no write in this cycle
+   * - ``t + 1``
+     - the requester may present the next address
+   * - ``t + 2``
+     - ``rvalid`` is high with ``rdata`` and ``perr`` of the word granted in cycle ``t``
+
+``perr`` is high when any 16-bit field of the word fails its parity. The stream writes at most 33
+words in a row into one bank, because a job start costs one cycle without a write. A read request
+therefore waits at most 33 cycles. Reads and writes in the other bank do not interact.
+
+RE buffer
+---------
+
+Four beats of an RE are gathered and written as one 256-bit word, so the RE buffer needs at most
+one write every four cycles. Reads take the other cycles, which allows up to three REs out in four
+cycles. A PRB is released to ``re_o`` only after its last beat has passed the framing checks. The
+RE buffer holds a whole PRB plus 48 REs, so the stream can fill the next PRB while the last one is
+sent. When a PRB breaks, its REs are dropped from the buffer and the PRB leaves as 144 erased REs.
+
+The release queue holds, in stream order, complete PRBs and ranges of erased PRBs. A PRB opens
+only when the queue has room for its entry. Tokens go through a four-entry output FIFO, and the
+sequencer issues a token only when the FIFO has room for it and for the token in its read stage.
+
+``inject[0]`` flips bit 0 of the parity of the next channel-buffer write, and ``inject[1]`` that of
+the next RE-buffer write. A pulse in the cycle of a write applies to the write after it. An RE
+read with a parity error leaves erased, with no samples, and raises ``EV_PARITY_RE``.
+
+Framing details
+---------------
+
+The interface document leaves some choices to the design. You can rely on the following:
+
+* A start-of-job beat with an unknown tag starts the oldest unstarted job. The beat's PRB is then
+  taken by its number, as for any first PRB, and is erased. The stream drains to the next ``sop``.
+* On the RE stream, a start-of-job beat waits while the started-job FIFO is empty and a job is
+  queued, because the channel stream will start one. With no job queued at all, it is discarded.
+* A later queued job, for the RE stream, is one in the started-job FIFO behind its head or one
+  still in the job queue.
+* Every failed check raises ``EV_FRAMING_CH`` or ``EV_FRAMING_RE`` once per beat, with
+  ``event_info`` set to the job tag and the PRB number. A beat that fails two checks, for
+  example a start-of-job beat inside a PRB, raises one event.
+* The framing blocks take no beat and pop no job in the cycle of ``abort``.
+
+Abort
+-----
+
+``abort`` ends every job held by the unit. Each stream then discards beats until a start-of-job
+beat with the tag of the queue head. The RE side finishes its work in this order:
+
+1. A PRB that is already being sent on ``re_o`` is completed. Its remaining REs are erased.
+2. Complete PRBs in the queue leave as 144 erased tokens each, and the REs accepted of the PRB
+   being received leave erased, the last one with ``last_of_prb``. Erased PRB ranges that have
+   not started are dropped, because they hold no accepted RE.
+3. Every ended job gets exactly one token with ``last_of_job``. It is the job's last accepted RE
+   when that is still in the buffer, and otherwise a marker. Jobs in the started-job FIFO get a
+   marker each, in order.
+
+Every such token has ``erased`` and ``no_state`` set. Tokens that had already left the sequencer
+(at most five, in the read stage and the output FIFO) are sent unchanged. The RE stream holds a
+start-of-job beat until all markers have been sent.
+
+Channel entries of ended jobs are kept until ``ended[seq]`` of their job clears, and are then
+freed by the unit itself. This keeps a PRB that tdm_qr may still be reading intact. The front end
+must not return entries of ended jobs on ``chan_free_i``. Records of ended jobs are no longer
+sent, except the two at most that were already in the output register of ``prb_o``.
+
+Status
+------
+
+``busy`` is high while a job is running on either stream, a channel entry is held, a record or
+token is waiting, the RE buffer holds an RE, or the abort work is not finished. ``prb_done`` is
+not used by this unit and stays low.
+
+Verification
+------------
+
+The testbench drives both streams with cocotbext-axi sources and plays tdm_ctl, tdm_qr and the
+front end around the unit. Expected records and tokens come from a Python model of the framing
+rules in the interface document.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - covers
+   * - ``ingest_normal``
+     - jobs of 1 to 3 PRBs at the ends of the PRB range with random gaps and ready, the channel
+       stream running ahead into later jobs (DR-03)
+   * - ``ingest_framing_ch``, ``ingest_framing_re``
+     - early and missing ``tlast``, a dropped beat, a repeated and a skipped PRB number, an unknown
+       tag, a start of job in mid-job, a later job's tag and a stray ``sop`` on each stream
+       (DR-06, DR-07, and a bad start-of-job beat that must not block the queue)
+   * - ``ingest_errors``
+     - parity injection into both buffers, reads that meet stream writes on their bank, abort with
+       the streams in different jobs (DR-09), reset in mid-traffic with a beat taken in the first
+       cycle after reset
