@@ -149,8 +149,20 @@ module tdm_qr_load
   assign accept = returned && receiving && !clear;
   assign sample = chan_rd.rdata;
   assign pair = receive_address[PAIR_W-1:0];
-  assign factor[0] = mod_scale(mods_reg[2*pair]);
-  assign factor[1] = mod_scale(mods_reg[2*pair+1]);
+
+  // Look up the scales of the next word ahead, so that the multiply starts from a register
+  logic [INDEX_W-1:0] next_index;
+  logic [PAIR_W-1:0] next_pair;
+  tdm_mod_e [MAX_LAYERS-1:0] next_mods;
+
+  assign next_index = start ? '0 : (accept ? receive_index + 1'b1 : receive_index);
+  assign next_pair = word_address(next_index)[PAIR_W-1:0];
+  assign next_mods = start ? mods : mods_reg;
+
+  always_ff @(posedge clk) begin
+    factor[0] <= mod_scale(next_mods[2*next_pair]);
+    factor[1] <= mod_scale(next_mods[2*next_pair+1]);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
