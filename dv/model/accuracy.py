@@ -1,0 +1,73 @@
+#!/usr/bin/env python3
+"""Hard-decision BER of the bit-true model against floating-point QRM-MLD."""
+import argparse
+import os
+import sys
+import time
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from tdm_model import floating as fm  # noqa: E402
+from tdm_model import sweep  # noqa: E402
+
+
+def verdict(model_errors, qrm_errors, limit):
+    if qrm_errors == 0:
+        return model_errors == 0
+    return model_errors <= limit * qrm_errors
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    mode = parser.add_mutually_exclusive_group()
+    mode.add_argument("--quick", action="store_true", help="a few seconds, for CI (the default)")
+    mode.add_argument("--full", action="store_true", help="full run (about 10 minutes on 8 cores)")
+    parser.add_argument("--channels", type=int, help="channel draws per point, 16 REs each")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--workers", type=int)
+    arguments = parser.parse_args()
+    channels = arguments.channels or (20000 if arguments.full else 6)
+
+    print(f"accuracy: bit-true model (M = {sweep.DETECTOR_M}, adaptive, LLL delta = "
+          f"{sweep.DELTA / 100}) against floating-point QRM-MLD, {channels} channels of "
+          f"{sweep.RE_PER_CHANNEL} REs per point, seed {arguments.seed}", flush=True)
+    header = (f"{'point':>18} {'C':>5} {'QRM M':>5} {'bits':>10} {'model err':>9} {'model BER':>10} "
+              f"{'QRM err':>7} {'QRM BER':>10} {'ratio':>7} {'limit':>5}  result")
+    print(header, flush=True)
+    misses = []
+    thin = []
+    for point in sweep.POINTS:
+        layers, mod, _ = point
+        c = sweep.OPERATING_C[point]
+        start = time.monotonic()
+        tally = sweep.run_point(point, arguments.seed, channels, [(c, True)], True, arguments.workers)
+        model_errors = tally.errors[(c, True)]
+        qrm_errors = tally.qrm_errors
+        limit = sweep.ACCURACY_LIMIT[layers]
+        ratio = f"{model_errors / qrm_errors:7.2f}" if qrm_errors else f"{'-':>7}"
+        met = verdict(model_errors, qrm_errors, limit)
+        name = sweep.point_name(point)
+        print(f"{name:>18} {c / 16:5.2f} {fm.QRM_M[layers][mod]:5d} {tally.bits:10d} {model_errors:9d} "
+              f"{model_errors / tally.bits:10.2e} {qrm_errors:7d} {qrm_errors / tally.bits:10.2e} "
+              f"{ratio} {limit:5.1f}  {'met' if met else 'MISS'} ({time.monotonic() - start:.0f} s)",
+              flush=True)
+        if not met:
+            misses.append(f"{name}: model {model_errors} errors, QRM-MLD {qrm_errors} errors "
+                          f"in {tally.bits} bits, limit {limit}x")
+        if min(model_errors, qrm_errors) < 100:
+            thin.append(name)
+
+    print()
+    if thin:
+        print("fewer than 100 errors from one of the detectors at: " + ", ".join(thin))
+    if misses:
+        print("misses:")
+        for line in misses:
+            print(f"  {line}")
+    else:
+        print("misses: none")
+    return 1 if misses else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
