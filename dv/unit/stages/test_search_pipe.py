@@ -328,18 +328,50 @@ async def test_erased_and_markers(dut):
 
 
 @cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset with tokens in every stage, then a clean run from the first cycle after reset."""
+    Clock(dut.clk, 2, unit="ns").start()
+    rng = np.random.default_rng(44)
+    bench = Bench(dut, 44, in_rate=1.0, out_rate=0.5)
+    await bench.reset()
+    for number in range(3):
+        layers = MAX_LAYERS
+        bench.add_prb(random_prb(rng, number % 2, layers, random_mods(rng, layers), M_MAX, 128, 1, 0, 8,
+                                 15.0, number))
+    tasks = [cocotb.start_soon(bench.loader()), cocotb.start_soon(bench.source())]
+    await ClockCycles(dut.clk, 150)
+    for task in tasks:
+        task.cancel()
+    dut._log.info("reset after 150 cycles with the pipeline busy")
+
+    bench = Bench(dut, 45, in_rate=0.9, out_rate=0.9)
+    await bench.reset()
+    await ReadOnly()
+    assert not int(dut.tok_o_valid.value), "output valid right after reset"
+    assert int(dut.bank_free.value) == (1 << (2 * LEVELS)) - 1, "banks not free after reset"
+    await RisingEdge(dut.clk)
+    for number in range(2):
+        layers = int(rng.integers(1, MAX_LAYERS + 1))
+        bench.add_prb(random_prb(rng, number % 2, layers, random_mods(rng, layers), M_MAX, 96, 1, 1, 5,
+                                 18.0, number))
+    await bench.run()
+
+
+@cocotb.test()
 async def test_throughput(dut):
     """Cycles per RE per stage at the measured candidate load, no stalls."""
     Clock(dut.clk, 2, unit="ns").start()
     if MAX_LAYERS < 8:
         dut._log.info("throughput is measured on the full instance only")
         return
-    for adaptive, c in ((1, 64), (1, 32), (0, 64)):
-        rng = np.random.default_rng(300 + c + adaptive)
+    # 64QAM 8x8 at 23 dB adaptive, then fixed expansion at exactly 40 and 64 candidates
+    for adaptive, c, m, ebn0_db in ((1, 64, 8, 23.0), (1, 255, 8, 23.0), (1, 255, 8, 8.0),
+                                    (0, 64, 5, 23.0), (0, 64, 8, 23.0)):
+        rng = np.random.default_rng(300 + c + adaptive + m)
         bench = Bench(dut, 300 + c, in_rate=1.0, out_rate=1.0)
         await bench.reset()
         count = 60
-        prb = random_prb(rng, 0, 8, [2] * 8, 8, c, adaptive, 1, count, 23.0, 0)
+        prb = random_prb(rng, 0, 8, [2] * 8, m, c, adaptive, 1, count, ebn0_db, 0)
         bench.add_prb(prb)
         await bench.run()
         loads = np.array(bench.loads)
@@ -350,11 +382,12 @@ async def test_throughput(dut):
             interval = (times[-1] - times[len(times) // 4]) / (len(times) - 1 - len(times) // 4) \
                 if len(times) > 8 else float("nan")
             worst_interval = max(worst_interval, interval)
-            dut._log.info("adaptive=%d C=%d level %2d: %5.1f candidates, %4.2f cycles per RE",
-                          adaptive, c, level, mean_load[level], interval)
+            dut._log.info("adaptive=%d C=%d M=%d %.0f dB level %2d: %5.1f candidates, %4.2f cycles per RE",
+                          adaptive, c, m, ebn0_db, level, mean_load[level], interval)
         overall = (bench.last_out - bench.first_out) / (count - 1)
-        dut._log.info("adaptive=%d C=%d: mean stage load %.1f, max %.1f candidates, "
+        dut._log.info("adaptive=%d C=%d M=%d %.0f dB: mean stage load %.1f, max %.1f candidates, "
                       "pipeline %.2f cycles per RE, slowest stage %.2f",
-                      adaptive, c, mean_load.mean(), mean_load.max(), overall, worst_interval)
-        if mean_load.max() <= 40:
-            assert overall <= 5.0 + 0.25, f"{overall:.2f} cycles per RE at {mean_load.max():.1f} candidates"
+                      adaptive, c, m, ebn0_db, mean_load.mean(), mean_load.max(), overall, worst_interval)
+        if loads.max() <= 40:
+            assert worst_interval <= 5.05, (
+                f"{worst_interval:.2f} cycles per RE in a stage with at most {loads.max()} candidates")
