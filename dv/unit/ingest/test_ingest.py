@@ -651,3 +651,136 @@ async def test_reset_mid_traffic(dut):
     compare_records(env, ch_result)
     compare_tokens(env, re_result)
     dut._log.info("first beat taken in the first cycle after reset, new job bit-exact")
+
+
+def mutate(rng, beats, beats_per_prb, rate):
+    """Random faults inside PRBs; start-of-job beats keep their flag and tag."""
+    out = []
+    index = 0
+    while index < len(beats):
+        beat = beats[index]
+        index += 1
+        if beat.soj or rng.random() >= rate:
+            out.append(beat)
+            continue
+        kind = rng.choice(["drop", "repeat", "tlast", "no_tlast", "prb", "sop"])
+        if kind == "drop":
+            continue
+        if kind == "repeat":
+            out.extend([beat, beat])
+        elif kind == "tlast":
+            out.append(type(beat)(**{**beat.__dict__, "last": 1}))
+        elif kind == "no_tlast":
+            out.append(type(beat)(**{**beat.__dict__, "last": 0}))
+        elif kind == "prb" and beat.sop:
+            out.append(type(beat)(**{**beat.__dict__, "prb": beat.prb + rng.choice([-1, 1, 2])}))
+        elif kind == "sop":
+            out.append(type(beat)(**{**beat.__dict__, "sop": 1, "prb": rng.randrange(0, 273)}))
+        else:
+            out.append(beat)
+    if not out[-1].last:
+        out[-1].last = 1
+    return out
+
+
+@cocotb.test()
+@cocotb.parametrize(seed=[71, 72, 73, 74, 75, 76])
+async def test_random_faults(dut, seed):
+    """Random framing faults on both streams at once against the rules model."""
+    env = await make_env(dut, seed)
+    env.ch_src.set_pause_generator(pause_pattern(random.Random(seed + 1), 0.2))
+    env.re_src.set_pause_generator(pause_pattern(random.Random(seed + 2), 0.1))
+    env.re_ready_rate = 0.9
+    rng = random.Random(seed + 3)
+    jobs = []
+    for number in range(5):
+        count = rng.randint(1, 3)
+        jobs.append(env.new_job(0x90 + number, rng.randint(0, 273 - count), count))
+    ch_beats = [beat for job in jobs for beat in job_beats(rng, job, CH_BEATS)]
+    re_beats = [beat for job in jobs for beat in job_beats(rng, job, PRB_BEATS_RE)]
+
+    # Faults are rare per beat on the long RE stream, so that most PRBs still arrive whole
+    ch_beats = mutate(rng, ch_beats, CH_BEATS, 0.02)
+    re_beats = mutate(rng, re_beats, PRB_BEATS_RE, 0.0015)
+    ch_result, re_result = await run_clean_jobs(env, jobs, ch_beats, re_beats)
+    compare_records(env, ch_result)
+    compare_tokens(env, re_result)
+    assert (env.events[EV_FRAMING_CH] > 0) == (ch_result.errors > 0), "channel framing events disagree"
+    assert (env.events[EV_FRAMING_RE] > 0) == (re_result.errors > 0), "RE framing events disagree"
+    dut._log.info("seed %d: %d/%d channel PRBs erased, %d/%d RE PRBs erased, %d/%d events", seed,
+                  sum(o.erased for o in ch_result.prbs), len(ch_result.prbs),
+                  sum(o.erased for o in re_result.prbs), len(re_result.prbs),
+                  env.events[EV_FRAMING_CH], env.events[EV_FRAMING_RE])
+
+
+@cocotb.test()
+@cocotb.parametrize(scenario=["backpressure", "flush", "idle", "erased_range", "twice"])
+async def test_abort_variants(dut, scenario):
+    """Abort under held backpressure, with a queue flush, when idle, in an erased range, twice."""
+    env = await make_env(dut, 81 + ["backpressure", "flush", "idle", "erased_range", "twice"].index(scenario))
+    rng = random.Random(90)
+    job_a = env.new_job(0xA1, 100, 3)
+    job_b = env.new_job(0xA2, 120, 1)
+    job_c = env.new_job(0xA3, 140, 2)
+    live = env.new_job(0xA4, 7, 2)
+    ended_jobs = [] if scenario == "idle" else [job_a, job_b]
+
+    if scenario != "idle":
+        for job in (job_a, job_b):
+            env.push(job)
+        if scenario == "flush":
+            env.push(job_c)
+        ch_beats = job_beats(rng, job_a, CH_BEATS) + job_beats(rng, job_b, CH_BEATS)
+        re_beats = job_beats(rng, job_a, PRB_BEATS_RE) + job_beats(rng, job_b, PRB_BEATS_RE)
+        if scenario == "erased_range":
+            # A's RE stream opens with B's tag, so A leaves as a range of erased PRBs
+            re_beats = job_beats(rng, job_b, PRB_BEATS_RE)
+        cocotb.start_soon(env.send(env.ch_src, ch_beats))
+        cocotb.start_soon(env.send(env.re_src, re_beats))
+        for _ in range(20000):
+            await RisingEdge(dut.clk)
+            if len(env.tokens) >= 60:
+                break
+        if scenario == "backpressure":
+            env.re_ready_rate = 0.0
+            await ClockCycles(dut.clk, 300)
+
+    env.abort_now = True
+    if scenario == "flush":
+        env.queue = []
+    await ClockCycles(dut.clk, 3)
+    if scenario == "twice":
+        await ClockCycles(dut.clk, 5)
+        env.abort_now = True
+    dut._log.info("%s: abort with %d tokens out", scenario, len(env.tokens))
+    if scenario == "backpressure":
+        await ClockCycles(dut.clk, 300)
+        env.re_ready_rate = 0.8
+    start = len(env.tokens)
+
+    # A fresh job after the abort
+    env.push(live)
+    ch_live = job_beats(rng, live, CH_BEATS)
+    re_live = job_beats(rng, live, PRB_BEATS_RE)
+    cocotb.start_soon(env.send(env.ch_src, ch_live))
+    cocotb.start_soon(env.send(env.re_src, re_live))
+    for _ in range(TIMEOUT_CYCLES):
+        await RisingEdge(dut.clk)
+        if len(tokens_of(env, live.seq, start)) >= live.prb_count * RE_PER_PRB and not env.ended:
+            break
+    await env.wait_idle(0, 0)
+
+    for job in ended_jobs:
+        tokens = tokens_of(env, job.seq)
+        if tokens:
+            check_ended_job(tokens, job, True)
+    assert not env.ended, f"ended jobs never closed: {env.ended}"
+    if scenario == "flush":
+        assert not tokens_of(env, job_c.seq), "flushed job reached the output"
+    view = type("View", (), {})()
+    view.tokens = tokens_of(env, live.seq, start)
+    compare_tokens(view, apply_rules([live], re_live, PRB_BEATS_RE))
+    view.records = [record for record in env.records if record["seq"] == live.seq]
+    view.read_words = [item for item in env.read_words if item[0] == live.seq]
+    compare_records(view, apply_rules([live], ch_live, CH_BEATS))
+    dut._log.info("%s: ended jobs closed once each, next job bit-exact", scenario)
