@@ -7,13 +7,13 @@
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
-table=dv/mutants/mutants.tsv
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 count=${1:-30}
 seed=${MUTANT_SEED:-teesdale}
 units="ctl ingest qr lll state_buf search llr out"
 
-# Control lines name a handshake, state, counter or flag
-control_pattern='valid|ready|state|busy|count|cnt|last|first|flag|abort|erase|ended|full|empty|ptr|pointer|bank|done|start|drain|watchdog|pending|seq|skip|stall|hold|grant|gnt|req|pop|push|commit|release'
+# Data path lines compute on values, control lines steer handshakes, states, counters and flags
+data_pattern='\*|>>>|<<<|\b(re|im)\b|metric|sum|prod|acc|norm|mant|llr|gain|y0|yred|y_red|centre|ped|diff|coef|sample|rdata|wdata|word|value|mu_|rot|sq'
 
 # Pick statement lines that carry at least one operator of the list
 candidates() {
@@ -36,8 +36,8 @@ random_source() {
 workdir=$(mktemp -d)
 trap 'rm -rf "$workdir"' EXIT
 candidates > "$workdir/all"
-grep -iE "	[0-9]+:.*($control_pattern)" "$workdir/all" > "$workdir/control" || true
-grep -viE "	[0-9]+:.*($control_pattern)" "$workdir/all" > "$workdir/data" || true
+grep -vE "	[0-9]+:.*($data_pattern)" "$workdir/all" > "$workdir/control" || true
+grep -E "	[0-9]+:.*($data_pattern)" "$workdir/all" > "$workdir/data" || true
 shuf --random-source=<(random_source) "$workdir/control" | sed 's/^/control\t/' > "$workdir/control.drawn"
 shuf --random-source=<(random_source) "$workdir/data" | sed 's/^/data\t/' > "$workdir/data.drawn"
 echo "draw: $(wc -l < "$workdir/all") candidate lines, $(wc -l < "$workdir/control") control"

@@ -40,10 +40,12 @@ TEST_FOLDERS = {
     "qr": ["qr"],
     "lll": ["lll"],
     "state_buf": ["state_buf"],
-    "search": ["stages", "fe"],
+    "search": ["fe"],
+    "search_pipe": ["stages"],
     "llr": ["llr"],
     "out": ["out"],
 }
+PIPE_LIST = ROOT / "rtl/search/tdm_search_pipe.f"
 
 
 def unit_tests():
@@ -111,6 +113,8 @@ def make_row(line, rng, tests, taken, next_id):
     name, new = mutate(text, rng)
     if name is None:
         return None
+    if unit == "search" and path in PIPE_LIST.read_text().split():
+        unit = "search_pipe"
     test = ",".join(tests.get(unit, [])) or "none"
     taken.add((path, old))
     return f"M{next_id:02d}\t{unit}\t{kind}\t{path}\t{number}\t{old}\t{new.strip()}\t{test}\t{name}\n"

@@ -92,7 +92,8 @@ def run_row(row, build, timeout):
         return row, "line gone", log
 
     # Check that the copy builds, errors only
-    lint = ["make", "--no-print-directory", f"lint-tdm_{row['unit']}-shipped",
+    top = "search" if row["unit"] == "search_pipe" else row["unit"]
+    lint = ["make", "--no-print-directory", f"lint-tdm_{top}-shipped",
             "VERILATOR_LINT=verilator --lint-only -Wno-fatal", "SLANG_LINT=true"]
     if run(lint, tree, log, timeout) != 0:
         return row, "does not build", log
