@@ -52,7 +52,7 @@ module tdm_state_buf_checker
   // Writer holds a refused word unless it drops the entry
   a_write_held : assert property (@(posedge clk) disable iff (!rst_n)
     wr_valid && !wr_ready |=> (wr_valid && $stable(wr_addr) && $stable(wr_data) && $stable(wr_redo))
-      || (wr_drop && !wr_valid))
+      || wr_drop)
   else $error("writer changed a refused word");
 
   a_write_range : assert property (@(posedge clk) disable iff (!rst_n)

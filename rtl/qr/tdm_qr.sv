@@ -173,11 +173,11 @@ module tdm_qr
   logic column_busy;
 
   // Pick the next PRB, a recompute first
-  assign take_recompute = (state == ST_IDLE) && recompute_i.valid;
-  assign take_resume = (state == ST_IDLE) && !recompute_i.valid && resume_valid;
-  assign take = take_recompute || take_resume || ((state == ST_IDLE) && prb_i.valid);
-  assign recompute_i.ready = (state == ST_IDLE);
-  assign prb_i.ready = (state == ST_IDLE) && !recompute_i.valid && !resume_valid;
+  assign take_recompute = recompute_i.valid && recompute_i.ready;
+  assign take_resume = rst_n && (state == ST_IDLE) && !recompute_i.valid && resume_valid;
+  assign take = take_recompute || take_resume || (prb_i.valid && prb_i.ready);
+  assign recompute_i.ready = rst_n && (state == ST_IDLE);
+  assign prb_i.ready = rst_n && (state == ST_IDLE) && !recompute_i.valid && !resume_valid;
 
   always_comb begin
     if (take_recompute) begin
