@@ -1,6 +1,170 @@
 Preprocessing
 =============
 
+QR decomposition
+----------------
+
+tdm_qr turns the channel of one PRB into the sorted QR result of the numerics document
+(section "QR decomposition"), bit for bit, and hands it to tdm_lll as one
+``tdm_qr_state_t``. It works on one PRB at a time. The result waits in an output
+register, so the next PRB starts while tdm_lll has not yet taken the last one.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - type
+     - use
+   * - ``prb_i``
+     - ``tdm_stream_if`` of ``tdm_prb_info_t``, destination
+     - the next PRB, taken while the unit is idle
+   * - ``recompute_i``
+     - ``tdm_stream_if`` of ``tdm_prb_info_t``, destination
+     - a PRB to redo from the stored channel, taken ahead of ``prb_i``
+   * - ``chan_rd``
+     - ``tdm_chan_rd_if``, requester
+     - the 33 channel words of the PRB's channel buffer entry
+   * - ``qr_o``
+     - ``tdm_stream_if`` of ``tdm_qr_state_t``, source
+     - one result per PRB, from a register
+   * - ``ctl``
+     - ``tdm_ctl_if``, unit
+     - ``ended`` is read, ``event_hit``, ``event_info``, ``busy`` and ``prb_done`` are
+       driven
+
+Datapath
+~~~~~~~~
+
+The working matrix is held in flops as 8 columns of 16 rows, split into the antenna rows
+and the noise rows of every column. Four blocks act on it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - function
+   * - ``tdm_qr_load``
+     - requests the channel words, the noise variance (word 32) first and then words 0
+       to 31, and scales two entries per word by their layers' ``c``. Any read latency
+       and any grant delay is accepted.
+   * - ``tdm_rsqrt``
+     - the shared reciprocal square root, 13 cycles of latency and one input per cycle.
+       It serves ``max(nvar, 1)`` once per PRB and then every pivot.
+   * - ``tdm_qr_noise``
+     - forms ``sig``, the gain and, one layer per cycle, the noise row entry
+       ``A[8+i][i]`` and ``reg`` in original layer order
+   * - ``tdm_qr_column``
+     - a 17-stage pipeline that takes one column per cycle. It forms the projection
+       ``r`` on the unit column with 64 multipliers and a 5-level adder tree, subtracts
+       ``q r`` from all 16 rows with 64 more, writes the column back, and sums the 32
+       squares of the updated column into its norm with a second 5-level tree.
+
+Every multiply has registered operands and a stage of its own, and each adder level of a
+tree has its own stage. A rounding constant is added inside the multiplier that feeds the
+shift. The norms leave the column pipeline in increasing column order, so a running
+minimum with a strict compare finds the pivot of the next step, the lowest column on a
+tie, one cycle after the last norm.
+
+One step of the sorted Gram-Schmidt runs as follows:
+
+1. The pivot's floored norm enters ``tdm_rsqrt`` and the pivot column is copied to a
+   register.
+2. The pivot column is multiplied by the root (32 multipliers), and the diagonal by the
+   normalized input. The next cycle rounds both into ``q``, ``Qh``, ``R[k][k]`` and
+   ``rcp[k]``.
+3. Every column not yet picked enters the column pipeline, one per cycle. ``R[k][c]`` is
+   kept by original column and the shift vector sum of row ``k`` is accumulated as the
+   projections come out.
+4. When the pipeline is empty, ``s[k]`` is saturated and the next pivot is known.
+
+Before the first step every column passes the norm part of the pipeline once. At the
+end, ``R`` and ``reg`` are permuted into sorted order while the result register is
+loaded.
+
+Cycle budget
+~~~~~~~~~~~~
+
+The unit testbench measures the cycles per PRB with grants and ``qr_o.ready`` always
+high, with PRBs back to back. The time from taking a PRB to offering its result is the
+same figure, because the unit works on one PRB at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - layers
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - cycles per PRB
+     - 66
+     - 102
+     - 139
+     - 177
+     - 216
+     - 256
+     - 297
+     - 339
+
+The budget is 400 cycles for every layer count. A step costs about 34 cycles plus one
+cycle per remaining column, and loading the channel about 40. Grant delays on
+``chan_rd`` add to the load phase only.
+
+Special cases
+~~~~~~~~~~~~~
+
+A PRB that arrives with ``flags.erased`` set is not read. Its result is all zero apart
+from ``info``. A word read with ``perr`` high raises ``EV_PARITY_CH`` once for the PRB,
+with ``event_info`` holding the job tag and the PRB number, and the PRB leaves erased
+in the same way after its last word. A floored pivot sets ``flags.rank_def`` and raises
+``EV_RANK_DEF`` when the result is loaded. Positions at or above the layer count have
+``perm`` 0 and zero ``R``, ``Qh``, ``s``, ``rcp`` and ``reg``, as in the bit-true model.
+
+When ``ctl.ended`` is set for the job of the PRB in progress, the unit abandons it and
+no result is offered. A PRB of an ended job taken from ``prb_i`` is discarded at once. A
+result already offered on ``qr_o`` stays offered, as the stream rules require, and
+tdm_lll discards it.
+
+A request on ``recompute_i`` is served before any new PRB. If it arrives while the unit
+works on another PRB, that PRB is abandoned, kept aside and started again from its
+channel once the recompute result has been loaded, so results leave in the order
+recompute first, then the interrupted PRB, then ``prb_i``. The recompute result has
+``info.recompute`` and ``flags.recomputed`` set. An abandoned PRB first drains: the
+unit waits for every granted channel read to return and for the pipelines to empty
+before it takes the next PRB. Note that a result already waiting in the output register
+is not replaced, so a recompute result leaves after it.
+
+``busy`` is high while a PRB is in progress, a result waits in the output register or
+an interrupted PRB waits to restart. ``prb_done`` pulses once per result loaded into the
+output register.
+
+Checks
+~~~~~~
+
+The bound checker ``tdm_qr_checker`` checks the three stream handshakes and that a
+channel request holds its entry and address until its grant. On every offered result it
+asserts that ``R`` is upper triangular with a real positive diagonal, that ``perm`` is a
+permutation of the used layers, that ``rcp.mant`` lies in ``[2^14, 2^15]``, and that the
+unused positions and the arithmetic of an erased PRB are zero.
+
+The unit testbench (``dv/unit/qr``) compares every field of every result with the
+bit-true model's QR function. It models the channel buffer with random grant delays and
+a read latency of 2 cycles, and stalls ``qr_o`` at random. It covers every layer count
+with mixed modulations on i.i.d. Rayleigh channels, duplicate columns with and without
+noise, a dead antenna, full-scale inputs with ``nvar`` of 1 and 0, the largest ``nvar``,
+a zero and a very weak channel, erased PRBs, channel parity errors, a job that ends
+while its PRB is in progress, and a recompute that interrupts a PRB. The reciprocal
+square root has a testbench of its own (``dv/unit/rsqrt``) that checks every normalized
+mantissa at three exponents, every input below ``2^14`` and random inputs up to
+``2^48`` against an independent implementation of the numerics document.
+
 Lattice reduction
 -----------------
 
@@ -133,3 +297,94 @@ implementation of the numerics. It covers every layer count at delta 0.50 and 0.
 swap caps of 0, 1 and 2, channels that overflow ``T``, LLL disabled, an erased PRB, a
 recompute, a job that ends while its entry is written, and random backpressure on
 ``state_wr.ready``.
+
+State buffer
+------------
+
+tdm_state_buf holds up to four PRB entries between tdm_lll and the front end of
+tdm_search. Entries leave in the order in which they were committed.
+
+Memory
+~~~~~~
+
+Entry ``e`` occupies words ``512 e`` to ``512 e + 383`` of one single-port RAM behind
+the RAM wrapper. Each word holds the 36 data bits and one even parity bit, so the RAM
+is 2048 words of 37 bits. The whole RAM, parity included, fits one
+``fakeram7_2048x39`` macro, whose two top bits are written as zero and never read. No
+separate parity macro is needed.
+
+Write port
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - rule
+   * - ``valid``, ``addr``, ``data``
+     - one word is written when ``valid`` and ``ready`` are high. ``addr`` is the word
+       offset within the entry, below 384.
+   * - ``commit``
+     - taken in a cycle with ``ready`` high, together with a word or alone. The entry
+       being written becomes complete after that cycle's word.
+   * - ``redo``
+     - words and ``commit`` go to the head entry instead of a new one. You use it only
+       while the head entry is invalidated.
+   * - ``drop``
+     - taken in any cycle. The entry being written is abandoned. Nothing is allocated
+       before ``commit``, so a dropped entry leaves no trace.
+   * - ``ready``
+     - high when the reader does not read in this cycle and, for a new entry, fewer
+       than four entries are taken
+
+A new entry is written to the first free slot. While all four are taken, ``ready`` is
+low for new words but stays available for ``redo`` words.
+
+Read port
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - rule
+   * - ``avail``
+     - high while the head entry is complete
+   * - ``rd_en``, ``rd_addr``
+     - reads word ``rd_addr`` of the head entry. You may read only while ``avail`` is
+       high.
+   * - ``rvalid``, ``rdata``, ``perr``
+     - the word read, exactly 2 cycles after ``rd_en``. ``perr`` is high when its
+       parity does not match.
+   * - ``pop``
+     - frees the head entry, which may be complete or invalidated
+   * - ``invalidate``
+     - marks the head entry incomplete, so ``avail`` drops until a ``redo`` commit
+       completes it again
+
+The RAM has one port, so the reader wins whenever ``rd_en`` and a write meet in one
+cycle. The writer sees ``ready`` low in that cycle and holds its word, which keeps the
+read latency fixed. A read may be issued in the cycle of ``pop`` or ``invalidate`` and
+still returns the word of the old head entry.
+
+Parity injection
+~~~~~~~~~~~~~~~~
+
+A cycle with ``ctl.inject[0]`` high requests a parity flip. The next word written, in
+that cycle or later, is stored with inverted parity, and the request is then cleared.
+The buffer raises no event itself. The reader sees ``perr`` and raises
+``EV_PARITY_STATE``. ``busy`` is high while an entry is taken or being written.
+
+Checks
+~~~~~~
+
+The bound checker ``tdm_state_buf_checker`` asserts the port rules above: at most four
+entries, ``avail`` equal to the head entry's state, no write granted in a read cycle,
+read data exactly 2 cycles after each read, reads and ``invalidate`` only while
+``avail`` is high, ``pop`` only with an entry present, and ``redo`` only towards an
+invalidated head entry. A refused word must be held unless the writer drops the entry.
+
+The unit testbench (``dv/unit/state_buf``) runs random writes, commits, reads, pops,
+invalidations with ``redo`` rewrites, drops and parity injections against a Python
+model of the entries, with a fast, a busy and a slow reader, and checks ``ready``,
+``avail`` and every word read.
