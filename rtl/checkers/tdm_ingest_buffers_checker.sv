@@ -7,6 +7,7 @@ module tdm_ingest_buffers_checker
   input logic                           clk,
   input logic                           rst_n,
 
+  input logic                           chan_req,
   input logic                           chan_gnt,
   input logic                           chan_bank,
   input logic                           ch_write_valid,
@@ -24,6 +25,23 @@ module tdm_ingest_buffers_checker
   input logic                           q_push,
   input logic [$clog2(RELEASE_DEPTH+1)-1:0] q_count
 );
+
+  localparam int unsigned READ_WAIT_MAX = CH_BEATS;
+
+  logic [5:0] read_wait;
+
+  // Count the cycles a read request waits
+  always_ff @(posedge clk) begin
+    if (!rst_n || !chan_req || chan_gnt) begin
+      read_wait <= '0;
+    end else begin
+      read_wait <= read_wait + 6'd1;
+    end
+  end
+
+  a_read_wait : assert property (@(posedge clk) disable iff (!rst_n)
+    read_wait <= 6'(READ_WAIT_MAX))
+  else $error("read request waited %0d cycles", read_wait);
 
   // Channel buffer: a stream write owns its bank for the cycle
   a_bank_exclusive : assert property (@(posedge clk) disable iff (!rst_n)
@@ -64,6 +82,7 @@ endmodule
 bind tdm_ingest tdm_ingest_buffers_checker u_buffers_checker (
   .clk(clk),
   .rst_n(rst_n),
+  .chan_req(chan_rd.req),
   .chan_gnt(chan_rd.gnt),
   .chan_bank(chan_rd.entry[0]),
   .ch_write_valid(u_chbuf.write_valid),
