@@ -6,3 +6,5 @@ from .job import Job, Config
 from . import bittrue, stimulus
 from .bittrue import (qr, lll, prepare, frontend, stage, search, llr, detect_re, QrState,
                       PrbState, SearchResult, LlrResult, ReResult)
+from . import stream, transaction
+from .transaction import PrbInput, Record, run_job, input_beats
