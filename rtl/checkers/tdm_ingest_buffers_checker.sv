@@ -4,26 +4,26 @@ module tdm_ingest_buffers_checker
   import tdm_pkg::*;
   import tdm_ingest_pkg::*;
 (
-  input logic                           clk,
-  input logic                           rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic                           chan_req,
-  input logic                           chan_gnt,
-  input logic                           chan_bank,
-  input logic                           ch_write_valid,
-  input logic                           ch_write_bank,
-  input logic                           allocate,
-  input logic [CHBUF_PRBS-1:0]          allocated,
-  input logic [CHBUF_PRBS-1:0]          zombie,
-  input logic [CH_ENTRY_W-1:0]          pick_entry,
+    input logic                  chan_req,
+    input logic                  chan_gnt,
+    input logic                  chan_bank,
+    input logic                  ch_write_valid,
+    input logic                  ch_write_bank,
+    input logic                  allocate,
+    input logic [CHBUF_PRBS-1:0] allocated,
+    input logic [CHBUF_PRBS-1:0] zombie,
+    input logic [CH_ENTRY_W-1:0] pick_entry,
 
-  input logic [REBUF_COUNT_W-1:0]       count,
-  input logic                           write_take,
-  input logic                           re_write_valid,
-  input logic                           issue_read,
-  input logic                           read_ptr_step,
-  input logic                           q_push,
-  input logic [$clog2(RELEASE_DEPTH+1)-1:0] q_count
+    input logic [          REBUF_COUNT_W-1:0] count,
+    input logic                               write_take,
+    input logic                               re_write_valid,
+    input logic                               issue_read,
+    input logic                               read_ptr_step,
+    input logic                               q_push,
+    input logic [$clog2(RELEASE_DEPTH+1)-1:0] q_count
 );
 
   localparam int unsigned READ_WAIT_MAX = CH_BEATS;
@@ -39,63 +39,67 @@ module tdm_ingest_buffers_checker
     end
   end
 
-  a_read_wait : assert property (@(posedge clk) disable iff (!rst_n)
-    read_wait <= 6'(READ_WAIT_MAX))
+  a_read_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) read_wait <= 6'(READ_WAIT_MAX))
   else $error("read request waited %0d cycles", read_wait);
 
   // Channel buffer: a stream write owns its bank for the cycle
-  a_bank_exclusive : assert property (@(posedge clk) disable iff (!rst_n)
+  a_bank_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
     chan_gnt |-> !(ch_write_valid && ch_write_bank == chan_bank))
   else $error("read granted on a bank under a stream write");
 
-  a_allocate_free : assert property (@(posedge clk) disable iff (!rst_n)
-    allocate |-> !allocated[pick_entry])
+  a_allocate_free :
+  assert property (@(posedge clk) disable iff (!rst_n) allocate |-> !allocated[pick_entry])
   else $error("channel entry allocated twice");
 
-  a_zombie_held : assert property (@(posedge clk) disable iff (!rst_n)
-    (zombie & ~allocated) == '0)
+  a_zombie_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (zombie & ~allocated) == '0)
   else $error("entry of an ended job marked free");
 
   // RE buffer fill level
-  a_count_max : assert property (@(posedge clk) disable iff (!rst_n)
-    count <= REBUF_COUNT_W'(REBUF_RES))
+  a_count_max :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= REBUF_COUNT_W'(REBUF_RES))
   else $error("RE buffer holds more than its capacity");
 
-  a_write_space : assert property (@(posedge clk) disable iff (!rst_n)
+  a_write_space :
+  assert property (@(posedge clk) disable iff (!rst_n)
     write_take |-> count < REBUF_COUNT_W'(REBUF_RES))
   else $error("RE written into a full buffer");
 
-  a_read_filled : assert property (@(posedge clk) disable iff (!rst_n)
-    read_ptr_step |-> count != '0)
+  a_read_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) read_ptr_step |-> count != '0)
   else $error("RE slot released from an empty buffer");
 
-  a_one_port : assert property (@(posedge clk) disable iff (!rst_n)
-    !(re_write_valid && issue_read))
+  a_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(re_write_valid && issue_read))
   else $error("RE buffer read and written in one cycle");
 
-  a_queue_space : assert property (@(posedge clk) disable iff (!rst_n)
-    q_push |-> q_count < ($clog2(RELEASE_DEPTH+1))'(RELEASE_DEPTH))
+  a_queue_space :
+  assert property (@(posedge clk) disable iff (!rst_n) q_push |-> q_count < ($clog2(
+      RELEASE_DEPTH + 1
+  ))'(RELEASE_DEPTH))
   else $error("release queue overflow");
 
 endmodule
 
 bind tdm_ingest tdm_ingest_buffers_checker u_buffers_checker (
-  .clk(clk),
-  .rst_n(rst_n),
-  .chan_req(chan_rd.req),
-  .chan_gnt(chan_rd.gnt),
-  .chan_bank(chan_rd.entry[0]),
-  .ch_write_valid(u_chbuf.write_valid),
-  .ch_write_bank(u_chbuf.write_bank),
-  .allocate(u_chbuf.allocate),
-  .allocated(u_chbuf.allocated),
-  .zombie(u_chbuf.zombie),
-  .pick_entry(u_chbuf.pick_entry),
-  .count(u_rebuf.count),
-  .write_take(u_rebuf.write_take),
-  .re_write_valid(u_rebuf.write_valid),
-  .issue_read(u_rebuf.issue_read),
-  .read_ptr_step(u_rebuf.read_ptr_step),
-  .q_push(u_rebuf.q_push),
-  .q_count(u_rebuf.q_count)
+    .clk(clk),
+    .rst_n(rst_n),
+    .chan_req(chan_rd.req),
+    .chan_gnt(chan_rd.gnt),
+    .chan_bank(chan_rd.entry[0]),
+    .ch_write_valid(u_chbuf.write_valid),
+    .ch_write_bank(u_chbuf.write_bank),
+    .allocate(u_chbuf.allocate),
+    .allocated(u_chbuf.allocated),
+    .zombie(u_chbuf.zombie),
+    .pick_entry(u_chbuf.pick_entry),
+    .count(u_rebuf.count),
+    .write_take(u_rebuf.write_take),
+    .re_write_valid(u_rebuf.write_valid),
+    .issue_read(u_rebuf.issue_read),
+    .read_ptr_step(u_rebuf.read_ptr_step),
+    .q_push(u_rebuf.q_push),
+    .q_count(u_rebuf.q_count)
 );

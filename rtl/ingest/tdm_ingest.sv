@@ -4,27 +4,27 @@ module tdm_ingest
   import tdm_pkg::*;
   import tdm_ingest_pkg::*;
 (
-  input  logic                      clk,
-  input  logic                      rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                      s_axis_ch_tvalid,
-  output logic                      s_axis_ch_tready,
-  input  logic [AXIS_IN_DATA_W-1:0] s_axis_ch_tdata,
-  input  logic [AXIS_IN_USER_W-1:0] s_axis_ch_tuser,
-  input  logic                      s_axis_ch_tlast,
+    input  logic                      s_axis_ch_tvalid,
+    output logic                      s_axis_ch_tready,
+    input  logic [AXIS_IN_DATA_W-1:0] s_axis_ch_tdata,
+    input  logic [AXIS_IN_USER_W-1:0] s_axis_ch_tuser,
+    input  logic                      s_axis_ch_tlast,
 
-  input  logic                      s_axis_re_tvalid,
-  output logic                      s_axis_re_tready,
-  input  logic [AXIS_IN_DATA_W-1:0] s_axis_re_tdata,
-  input  logic [AXIS_IN_USER_W-1:0] s_axis_re_tuser,
-  input  logic                      s_axis_re_tlast,
+    input  logic                      s_axis_re_tvalid,
+    output logic                      s_axis_re_tready,
+    input  logic [AXIS_IN_DATA_W-1:0] s_axis_re_tdata,
+    input  logic [AXIS_IN_USER_W-1:0] s_axis_re_tuser,
+    input  logic                      s_axis_re_tlast,
 
-  tdm_stream_if.dst                 job_i,
-  tdm_stream_if.src                 prb_o,
-  tdm_chan_rd_if.server             chan_rd,
-  tdm_stream_if.dst                 chan_free_i,
-  tdm_stream_if.src                 re_o,
-  tdm_ctl_if.unit                   ctl
+    tdm_stream_if.dst     job_i,
+    tdm_stream_if.src     prb_o,
+    tdm_chan_rd_if.server chan_rd,
+    tdm_stream_if.dst     chan_free_i,
+    tdm_stream_if.src     re_o,
+    tdm_ctl_if.unit       ctl
 );
 
   localparam int unsigned JOBS_COUNT_W = $clog2(STARTED_JOBS + 1);
@@ -95,29 +95,29 @@ module tdm_ingest
 
   // Input buffers take no beat while in reset
   tdm_elastic #(
-    .T(tdm_beat_t)
+      .T(tdm_beat_t)
   ) u_ch_in (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(s_axis_ch_tvalid && rst_n),
-    .in_ready(ch_in_ready),
-    .in_data({s_axis_ch_tuser, s_axis_ch_tdata, s_axis_ch_tlast}),
-    .out_valid(ch_beat_valid),
-    .out_ready(ch_beat_ready),
-    .out_data(ch_beat)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(s_axis_ch_tvalid && rst_n),
+      .in_ready(ch_in_ready),
+      .in_data({s_axis_ch_tuser, s_axis_ch_tdata, s_axis_ch_tlast}),
+      .out_valid(ch_beat_valid),
+      .out_ready(ch_beat_ready),
+      .out_data(ch_beat)
   );
 
   tdm_elastic #(
-    .T(tdm_beat_t)
+      .T(tdm_beat_t)
   ) u_re_in (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(s_axis_re_tvalid && rst_n),
-    .in_ready(re_in_ready),
-    .in_data({s_axis_re_tuser, s_axis_re_tdata, s_axis_re_tlast}),
-    .out_valid(re_beat_valid),
-    .out_ready(re_beat_ready),
-    .out_data(re_beat)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(s_axis_re_tvalid && rst_n),
+      .in_ready(re_in_ready),
+      .in_data({s_axis_re_tuser, s_axis_re_tdata, s_axis_re_tlast}),
+      .out_valid(re_beat_valid),
+      .out_ready(re_beat_ready),
+      .out_data(re_beat)
   );
 
   assign s_axis_ch_tready = ch_in_ready && rst_n;
@@ -141,137 +141,137 @@ module tdm_ingest
 
   // Channel stream
   tdm_ingest_frame #(
-    .BEATS(CH_BEATS)
+      .BEATS(CH_BEATS)
   ) u_ch_frame (
-    .clk(clk),
-    .rst_n(rst_n),
-    .beat_valid(ch_beat_valid),
-    .beat_ready(ch_beat_ready),
-    .beat(ch_beat),
-    .beat_tag(ch_tag),
-    .head_valid(job_i.valid && !jobs_full),
-    .head_pending(job_i.valid && jobs_full),
-    .head_job(job_i.data),
-    .later_match(ch_later),
-    .head_pop(ch_pop),
-    .hold(1'b0),
-    .abort(ctl.abort),
-    .cmd_valid(ch_cmd_valid),
-    .cmd_ready(ch_cmd_ready),
-    .cmd_kind(ch_cmd_kind),
-    .cmd_job(ch_cmd_job),
-    .cmd_prb(ch_cmd_prb),
-    .cmd_prb_end(ch_cmd_prb_end),
-    .cmd_first(ch_cmd_first),
-    .cmd_last(ch_cmd_last),
-    .cmd_beat(ch_cmd_beat),
-    .cmd_data(ch_cmd_data),
-    .job(ch_job),
-    .job_active(ch_job_active),
-    .active(ch_active),
-    .error(ch_error),
-    .error_info(ch_error_info)
+      .clk(clk),
+      .rst_n(rst_n),
+      .beat_valid(ch_beat_valid),
+      .beat_ready(ch_beat_ready),
+      .beat(ch_beat),
+      .beat_tag(ch_tag),
+      .head_valid(job_i.valid && !jobs_full),
+      .head_pending(job_i.valid && jobs_full),
+      .head_job(job_i.data),
+      .later_match(ch_later),
+      .head_pop(ch_pop),
+      .hold(1'b0),
+      .abort(ctl.abort),
+      .cmd_valid(ch_cmd_valid),
+      .cmd_ready(ch_cmd_ready),
+      .cmd_kind(ch_cmd_kind),
+      .cmd_job(ch_cmd_job),
+      .cmd_prb(ch_cmd_prb),
+      .cmd_prb_end(ch_cmd_prb_end),
+      .cmd_first(ch_cmd_first),
+      .cmd_last(ch_cmd_last),
+      .cmd_beat(ch_cmd_beat),
+      .cmd_data(ch_cmd_data),
+      .job(ch_job),
+      .job_active(ch_job_active),
+      .active(ch_active),
+      .error(ch_error),
+      .error_info(ch_error_info)
   );
 
   assign job_i.ready = ch_pop;
 
   tdm_ingest_chbuf u_chbuf (
-    .clk(clk),
-    .rst_n(rst_n),
-    .cmd_valid(ch_cmd_valid),
-    .cmd_ready(ch_cmd_ready),
-    .cmd_kind(ch_cmd_kind),
-    .cmd_job(ch_cmd_job),
-    .cmd_prb(ch_cmd_prb),
-    .cmd_prb_end(ch_cmd_prb_end),
-    .cmd_first(ch_cmd_first),
-    .cmd_last(ch_cmd_last),
-    .cmd_beat(ch_cmd_beat),
-    .cmd_data(ch_cmd_data),
-    .abort(ctl.abort),
-    .ended(ctl.ended),
-    .inject(ctl.inject[0]),
-    .prb_o(prb_o),
-    .chan_rd(chan_rd),
-    .chan_free_i(chan_free_i),
-    .busy(ch_busy)
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(ch_cmd_valid),
+      .cmd_ready(ch_cmd_ready),
+      .cmd_kind(ch_cmd_kind),
+      .cmd_job(ch_cmd_job),
+      .cmd_prb(ch_cmd_prb),
+      .cmd_prb_end(ch_cmd_prb_end),
+      .cmd_first(ch_cmd_first),
+      .cmd_last(ch_cmd_last),
+      .cmd_beat(ch_cmd_beat),
+      .cmd_data(ch_cmd_data),
+      .abort(ctl.abort),
+      .ended(ctl.ended),
+      .inject(ctl.inject[0]),
+      .prb_o(prb_o),
+      .chan_rd(chan_rd),
+      .chan_free_i(chan_free_i),
+      .busy(ch_busy)
   );
 
   // Jobs started on the channel stream and not yet on the RE stream
   tdm_ingest_jobs u_jobs (
-    .clk(clk),
-    .rst_n(rst_n),
-    .push(ch_pop),
-    .push_job(job_i.data),
-    .pop(re_pop || marker_pop),
-    .full(jobs_full),
-    .head_valid(jobs_valid),
-    .head_job(jobs_head),
-    .count(jobs_count),
-    .match_tag(re_tag),
-    .later_match(jobs_later)
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(ch_pop),
+      .push_job(job_i.data),
+      .pop(re_pop || marker_pop),
+      .full(jobs_full),
+      .head_valid(jobs_valid),
+      .head_job(jobs_head),
+      .count(jobs_count),
+      .match_tag(re_tag),
+      .later_match(jobs_later)
   );
 
   // RE stream
   tdm_ingest_frame #(
-    .BEATS(RE_PER_PRB * RE_BEATS)
+      .BEATS(RE_PER_PRB * RE_BEATS)
   ) u_re_frame (
-    .clk(clk),
-    .rst_n(rst_n),
-    .beat_valid(re_beat_valid),
-    .beat_ready(re_beat_ready),
-    .beat(re_beat),
-    .beat_tag(re_tag),
-    .head_valid(jobs_valid),
-    .head_pending(!jobs_valid && ctl.queue_valid[0]),
-    .head_job(jobs_head),
-    .later_match(re_later),
-    .head_pop(re_pop),
-    .hold(cleanup),
-    .abort(ctl.abort),
-    .cmd_valid(re_cmd_valid),
-    .cmd_ready(re_cmd_ready),
-    .cmd_kind(re_cmd_kind),
-    .cmd_job(re_cmd_job),
-    .cmd_prb(re_cmd_prb),
-    .cmd_prb_end(re_cmd_prb_end),
-    .cmd_first(re_cmd_first),
-    .cmd_last(re_cmd_last),
-    .cmd_beat(re_cmd_beat),
-    .cmd_data(re_cmd_data),
-    .job(re_job),
-    .job_active(re_job_active),
-    .active(re_active),
-    .error(re_error),
-    .error_info(re_error_info)
+      .clk(clk),
+      .rst_n(rst_n),
+      .beat_valid(re_beat_valid),
+      .beat_ready(re_beat_ready),
+      .beat(re_beat),
+      .beat_tag(re_tag),
+      .head_valid(jobs_valid),
+      .head_pending(!jobs_valid && ctl.queue_valid[0]),
+      .head_job(jobs_head),
+      .later_match(re_later),
+      .head_pop(re_pop),
+      .hold(cleanup),
+      .abort(ctl.abort),
+      .cmd_valid(re_cmd_valid),
+      .cmd_ready(re_cmd_ready),
+      .cmd_kind(re_cmd_kind),
+      .cmd_job(re_cmd_job),
+      .cmd_prb(re_cmd_prb),
+      .cmd_prb_end(re_cmd_prb_end),
+      .cmd_first(re_cmd_first),
+      .cmd_last(re_cmd_last),
+      .cmd_beat(re_cmd_beat),
+      .cmd_data(re_cmd_data),
+      .job(re_job),
+      .job_active(re_job_active),
+      .active(re_active),
+      .error(re_error),
+      .error_info(re_error_info)
   );
 
   tdm_ingest_rebuf u_rebuf (
-    .clk(clk),
-    .rst_n(rst_n),
-    .cmd_valid(re_cmd_valid),
-    .cmd_ready(re_cmd_ready),
-    .cmd_kind(re_cmd_kind),
-    .cmd_job(re_cmd_job),
-    .cmd_prb(re_cmd_prb),
-    .cmd_prb_end(re_cmd_prb_end),
-    .cmd_first(re_cmd_first),
-    .cmd_last(re_cmd_last),
-    .cmd_beat(re_cmd_beat[1:0]),
-    .cmd_data(re_cmd_data),
-    .abort(ctl.abort),
-    .inject(ctl.inject[1]),
-    .stream_job_valid(re_job_active),
-    .stream_job(re_job),
-    .started_valid(jobs_valid),
-    .started_job(jobs_head),
-    .started_count(jobs_count),
-    .started_pop(marker_pop),
-    .cleanup(cleanup),
-    .re_o(re_o),
-    .parity_error(parity_error),
-    .parity_info(parity_info),
-    .busy(re_busy)
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(re_cmd_valid),
+      .cmd_ready(re_cmd_ready),
+      .cmd_kind(re_cmd_kind),
+      .cmd_job(re_cmd_job),
+      .cmd_prb(re_cmd_prb),
+      .cmd_prb_end(re_cmd_prb_end),
+      .cmd_first(re_cmd_first),
+      .cmd_last(re_cmd_last),
+      .cmd_beat(re_cmd_beat[1:0]),
+      .cmd_data(re_cmd_data),
+      .abort(ctl.abort),
+      .inject(ctl.inject[1]),
+      .stream_job_valid(re_job_active),
+      .stream_job(re_job),
+      .started_valid(jobs_valid),
+      .started_job(jobs_head),
+      .started_count(jobs_count),
+      .started_pop(marker_pop),
+      .cleanup(cleanup),
+      .re_o(re_o),
+      .parity_error(parity_error),
+      .parity_info(parity_info),
+      .busy(re_busy)
   );
 
   // Events

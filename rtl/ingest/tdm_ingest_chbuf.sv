@@ -4,29 +4,29 @@ module tdm_ingest_chbuf
   import tdm_pkg::*;
   import tdm_ingest_pkg::*;
 (
-  input  logic                        clk,
-  input  logic                        rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                        cmd_valid,
-  output logic                        cmd_ready,
-  input  tdm_cmd_e                    cmd_kind,
-  input  tdm_job_t                    cmd_job,
-  input  logic [PRB_W-1:0]            cmd_prb,
-  input  logic [PRB_W-1:0]            cmd_prb_end,
-  input  logic                        cmd_first,
-  input  logic                        cmd_last,
-  input  logic [CH_BEAT_W-1:0]        cmd_beat,
-  input  logic [AXIS_IN_DATA_W-1:0]   cmd_data,
+    input  logic                          cmd_valid,
+    output logic                          cmd_ready,
+    input  tdm_cmd_e                      cmd_kind,
+    input  tdm_job_t                      cmd_job,
+    input  logic     [         PRB_W-1:0] cmd_prb,
+    input  logic     [         PRB_W-1:0] cmd_prb_end,
+    input  logic                          cmd_first,
+    input  logic                          cmd_last,
+    input  logic     [     CH_BEAT_W-1:0] cmd_beat,
+    input  logic     [AXIS_IN_DATA_W-1:0] cmd_data,
 
-  input  logic                        abort,
-  input  logic [JOB_QUEUE_DEPTH-1:0]  ended,
-  input  logic                        inject,
+    input logic                       abort,
+    input logic [JOB_QUEUE_DEPTH-1:0] ended,
+    input logic                       inject,
 
-  tdm_stream_if.src                   prb_o,
-  tdm_chan_rd_if.server               chan_rd,
-  tdm_stream_if.dst                   chan_free_i,
+    tdm_stream_if.src     prb_o,
+    tdm_chan_rd_if.server chan_rd,
+    tdm_stream_if.dst     chan_free_i,
 
-  output logic                        busy
+    output logic busy
 );
 
   localparam int unsigned SLOT_W = $clog2(CH_SLOTS);
@@ -55,6 +55,7 @@ module tdm_ingest_chbuf
 
   // Write stage
   logic write_take;
+  logic [CH_ENTRY_W-1:0] write_entry;
   logic write_valid;
   logic write_bank;
   logic [CH_BANK_ADDR_W-1:0] write_addr;
@@ -116,12 +117,12 @@ module tdm_ingest_chbuf
     if (cmd_valid) begin
       case (cmd_kind)
         CMD_OPEN: begin
-          cmd_ready = pick_found;
-          allocate = pick_found;
+          cmd_ready  = pick_found;
+          allocate   = pick_found;
           write_take = pick_found;
         end
         CMD_WORD: begin
-          cmd_ready = 1'b1;
+          cmd_ready  = 1'b1;
           write_take = 1'b1;
         end
         CMD_CLOSE: begin
@@ -209,17 +210,19 @@ module tdm_ingest_chbuf
 
   // Record output
   tdm_elastic #(
-    .T(tdm_prb_info_t)
+      .T(tdm_prb_info_t)
   ) u_record (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(record_valid && cmd_valid),
-    .in_ready(record_ready),
-    .in_data(record),
-    .out_valid(prb_o.valid),
-    .out_ready(prb_o.ready),
-    .out_data(prb_o.data)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(record_valid && cmd_valid),
+      .in_ready(record_ready),
+      .in_data(record),
+      .out_valid(prb_o.valid),
+      .out_ready(prb_o.ready),
+      .out_data(prb_o.data)
   );
+
+  assign write_entry = (cmd_kind == CMD_OPEN) ? pick_entry : open_entry;
 
   // Register the write, so that a read sees only registered bank state
   always_ff @(posedge clk) begin
@@ -238,17 +241,16 @@ module tdm_ingest_chbuf
 
   always_ff @(posedge clk) begin
     if (write_take) begin
-      write_bank <= (cmd_kind == CMD_OPEN) ? pick_entry[0] : open_entry[0];
-      write_addr <= word_addr((cmd_kind == CMD_OPEN) ? pick_entry[CH_ENTRY_W-1:1] : open_entry[CH_ENTRY_W-1:1],
-                              CH_ADDR_W'(cmd_beat));
-      write_data <= cmd_data;
+      write_bank   <= write_entry[0];
+      write_addr   <= word_addr(write_entry[CH_ENTRY_W-1:1], CH_ADDR_W'(cmd_beat));
+      write_data   <= cmd_data;
       write_parity <= field_parity(cmd_data) ^ CH_FIELDS'(inject_pending);
     end
   end
 
   // Stream writes win the bank, reads wait for a cycle without a write there
-  assign read_bank = chan_rd.entry[0];
-  assign read_addr = word_addr(chan_rd.entry[CH_ENTRY_W-1:1], chan_rd.addr);
+  assign read_bank   = chan_rd.entry[0];
+  assign read_addr   = word_addr(chan_rd.entry[CH_ENTRY_W-1:1], chan_rd.addr);
   assign chan_rd.gnt = rst_n && chan_rd.req && !(write_valid && write_bank == read_bank);
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
@@ -256,34 +258,34 @@ module tdm_ingest_chbuf
     logic bank_we;
     logic [CH_BANK_ADDR_W-1:0] bank_addr;
 
-    assign bank_we = write_valid && (write_bank == 1'(bank));
-    assign bank_en = bank_we || (chan_rd.gnt && read_bank == 1'(bank));
+    assign bank_we   = write_valid && (write_bank == 1'(bank));
+    assign bank_en   = bank_we || (chan_rd.gnt && read_bank == 1'(bank));
     assign bank_addr = bank_we ? write_addr : read_addr;
 
     tdm_ram_sp #(
-      .DEPTH(CH_BANK_WORDS),
-      .WIDTH(AXIS_IN_DATA_W),
-      .MACRO_DEPTH(256),
-      .MACRO_WIDTH(64)
+        .DEPTH(CH_BANK_WORDS),
+        .WIDTH(AXIS_IN_DATA_W),
+        .MACRO_DEPTH(256),
+        .MACRO_WIDTH(64)
     ) u_data (
-      .clk(clk),
-      .en(bank_en),
-      .we(bank_we),
-      .addr(bank_addr),
-      .wdata(write_data),
-      .rdata(bank_rdata[bank])
+        .clk(clk),
+        .en(bank_en),
+        .we(bank_we),
+        .addr(bank_addr),
+        .wdata(write_data),
+        .rdata(bank_rdata[bank])
     );
 
     tdm_ram_sp #(
-      .DEPTH(CH_BANK_WORDS),
-      .WIDTH(CH_FIELDS)
+        .DEPTH(CH_BANK_WORDS),
+        .WIDTH(CH_FIELDS)
     ) u_parity (
-      .clk(clk),
-      .en(bank_en),
-      .we(bank_we),
-      .addr(bank_addr),
-      .wdata(write_parity),
-      .rdata(bank_rparity[bank])
+        .clk(clk),
+        .en(bank_en),
+        .we(bank_we),
+        .addr(bank_addr),
+        .wdata(write_parity),
+        .rdata(bank_rparity[bank])
     );
   end
 
@@ -304,7 +306,7 @@ module tdm_ingest_chbuf
     end
     if (read_q) begin
       chan_rd.rdata <= bank_rdata[read_bank_q];
-      chan_rd.perr <= |(field_parity(bank_rdata[read_bank_q]) ^ bank_rparity[read_bank_q]);
+      chan_rd.perr  <= |(field_parity(bank_rdata[read_bank_q]) ^ bank_rparity[read_bank_q]);
     end
   end
 

@@ -4,41 +4,41 @@ module tdm_ingest_frame
   import tdm_pkg::*;
   import tdm_ingest_pkg::*;
 #(
-  parameter int unsigned BEATS = CH_BEATS,
-  localparam int unsigned BEAT_W = $clog2(BEATS)
+    parameter  int unsigned BEATS  = CH_BEATS,
+    localparam int unsigned BEAT_W = $clog2(BEATS)
 ) (
-  input  logic                      clk,
-  input  logic                      rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                      beat_valid,
-  output logic                      beat_ready,
-  input  tdm_beat_t                 beat,
-  output logic [TAG_W-1:0]          beat_tag,
+    input  logic                  beat_valid,
+    output logic                  beat_ready,
+    input  tdm_beat_t             beat,
+    output logic      [TAG_W-1:0] beat_tag,
 
-  input  logic                      head_valid,
-  input  logic                      head_pending,
-  input  tdm_job_t                  head_job,
-  input  logic                      later_match,
-  output logic                      head_pop,
-  input  logic                      hold,
-  input  logic                      abort,
+    input  logic     head_valid,
+    input  logic     head_pending,
+    input  tdm_job_t head_job,
+    input  logic     later_match,
+    output logic     head_pop,
+    input  logic     hold,
+    input  logic     abort,
 
-  output logic                      cmd_valid,
-  input  logic                      cmd_ready,
-  output tdm_cmd_e                  cmd_kind,
-  output tdm_job_t                  cmd_job,
-  output logic [PRB_W-1:0]          cmd_prb,
-  output logic [PRB_W-1:0]          cmd_prb_end,
-  output logic                      cmd_first,
-  output logic                      cmd_last,
-  output logic [BEAT_W-1:0]         cmd_beat,
-  output logic [AXIS_IN_DATA_W-1:0] cmd_data,
+    output logic                          cmd_valid,
+    input  logic                          cmd_ready,
+    output tdm_cmd_e                      cmd_kind,
+    output tdm_job_t                      cmd_job,
+    output logic     [         PRB_W-1:0] cmd_prb,
+    output logic     [         PRB_W-1:0] cmd_prb_end,
+    output logic                          cmd_first,
+    output logic                          cmd_last,
+    output logic     [        BEAT_W-1:0] cmd_beat,
+    output logic     [AXIS_IN_DATA_W-1:0] cmd_data,
 
-  output tdm_job_t                  job,
-  output logic                      job_active,
-  output logic                      active,
-  output logic                      error,
-  output logic [TAG_W+PRB_W-1:0]    error_info
+    output tdm_job_t                   job,
+    output logic                       job_active,
+    output logic                       active,
+    output logic                       error,
+    output logic     [TAG_W+PRB_W-1:0] error_info
 );
 
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS - 1);
@@ -259,7 +259,7 @@ module tdm_ingest_frame
             end
           end else begin
             cmd_valid = 1'b1;
-            cmd_kind = CMD_WORD;
+            cmd_kind  = CMD_WORD;
             if (cmd_ready) begin
               beat_ready = 1'b1;
               beat_count_next = beat_count + BEAT_W'(1);

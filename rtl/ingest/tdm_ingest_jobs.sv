@@ -3,22 +3,22 @@
 module tdm_ingest_jobs
   import tdm_pkg::*;
 #(
-  localparam int unsigned PTR_W = $clog2(STARTED_JOBS),
-  localparam int unsigned COUNT_W = $clog2(STARTED_JOBS + 1)
+    localparam int unsigned PTR_W   = $clog2(STARTED_JOBS),
+    localparam int unsigned COUNT_W = $clog2(STARTED_JOBS + 1)
 ) (
-  input  logic               clk,
-  input  logic               rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic               push,
-  input  tdm_job_t           push_job,
-  input  logic               pop,
-  output logic               full,
-  output logic               head_valid,
-  output tdm_job_t           head_job,
-  output logic [COUNT_W-1:0] count,
+    input  logic                   push,
+    input  tdm_job_t               push_job,
+    input  logic                   pop,
+    output logic                   full,
+    output logic                   head_valid,
+    output tdm_job_t               head_job,
+    output logic     [COUNT_W-1:0] count,
 
-  input  logic [TAG_W-1:0]   match_tag,
-  output logic               later_match
+    input  logic [TAG_W-1:0] match_tag,
+    output logic             later_match
 );
 
   tdm_job_t entries[STARTED_JOBS];

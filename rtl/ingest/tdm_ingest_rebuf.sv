@@ -4,36 +4,36 @@ module tdm_ingest_rebuf
   import tdm_pkg::*;
   import tdm_ingest_pkg::*;
 (
-  input  logic                        clk,
-  input  logic                        rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                        cmd_valid,
-  output logic                        cmd_ready,
-  input  tdm_cmd_e                    cmd_kind,
-  input  tdm_job_t                    cmd_job,
-  input  logic [PRB_W-1:0]            cmd_prb,
-  input  logic [PRB_W-1:0]            cmd_prb_end,
-  input  logic                        cmd_first,
-  input  logic                        cmd_last,
-  input  logic [1:0]                  cmd_beat,
-  input  logic [AXIS_IN_DATA_W-1:0]   cmd_data,
+    input  logic                          cmd_valid,
+    output logic                          cmd_ready,
+    input  tdm_cmd_e                      cmd_kind,
+    input  tdm_job_t                      cmd_job,
+    input  logic     [         PRB_W-1:0] cmd_prb,
+    input  logic     [         PRB_W-1:0] cmd_prb_end,
+    input  logic                          cmd_first,
+    input  logic                          cmd_last,
+    input  logic     [               1:0] cmd_beat,
+    input  logic     [AXIS_IN_DATA_W-1:0] cmd_data,
 
-  input  logic                        abort,
-  input  logic                        inject,
-  input  logic                        stream_job_valid,
-  input  tdm_job_t                    stream_job,
+    input logic     abort,
+    input logic     inject,
+    input logic     stream_job_valid,
+    input tdm_job_t stream_job,
 
-  input  logic                        started_valid,
-  input  tdm_job_t                    started_job,
-  input  logic [$clog2(STARTED_JOBS+1)-1:0] started_count,
-  output logic                        started_pop,
-  output logic                        cleanup,
+    input  logic                                  started_valid,
+    input  tdm_job_t                              started_job,
+    input  logic     [$clog2(STARTED_JOBS+1)-1:0] started_count,
+    output logic                                  started_pop,
+    output logic                                  cleanup,
 
-  tdm_stream_if.src                   re_o,
+    tdm_stream_if.src re_o,
 
-  output logic                        parity_error,
-  output logic [TAG_W+PRB_W-1:0]      parity_info,
-  output logic                        busy
+    output logic                   parity_error,
+    output logic [TAG_W+PRB_W-1:0] parity_info,
+    output logic                   busy
 );
 
   localparam int unsigned Q_PTR_W = $clog2(RELEASE_DEPTH);
@@ -172,7 +172,7 @@ module tdm_ingest_rebuf
           cmd_ready = (q_count != Q_COUNT_W'(RELEASE_DEPTH));
         end
         CMD_WORD: begin
-          cmd_ready = !re_complete || space;
+          cmd_ready  = !re_complete || space;
           write_take = re_complete && space;
         end
         CMD_CLOSE: begin
@@ -239,9 +239,9 @@ module tdm_ingest_rebuf
         prb_open <= 1'b0;
       end else if (cmd_valid && cmd_ready) begin
         if (cmd_kind == CMD_OPEN) begin
-          prb_open <= 1'b1;
+          prb_open   <= 1'b1;
           open_count <= '0;
-          base_ptr <= write_ptr;
+          base_ptr   <= write_ptr;
         end else if (cmd_kind == CMD_CLOSE || cmd_kind == CMD_BREAK) begin
           prb_open <= 1'b0;
         end
@@ -250,7 +250,7 @@ module tdm_ingest_rebuf
       if (rewind) begin
         write_ptr <= base_ptr;
       end else if (write_take) begin
-        write_ptr <= next_slot(write_ptr);
+        write_ptr  <= next_slot(write_ptr);
         open_count <= open_count + RE_IDX_W'(1);
       end
 
@@ -261,10 +261,10 @@ module tdm_ingest_rebuf
 
   always_ff @(posedge clk) begin
     if (cmd_valid && cmd_ready && cmd_kind == CMD_OPEN) begin
-      open_job <= cmd_job;
-      open_prb <= cmd_prb;
+      open_job   <= cmd_job;
+      open_prb   <= cmd_prb;
       open_first <= cmd_first;
-      open_last <= cmd_last;
+      open_last  <= cmd_last;
     end
     if (cmd_valid && cmd_ready && cmd_kind != CMD_FILL && !re_complete) begin
       stage[cmd_beat] <= cmd_data;
@@ -272,8 +272,9 @@ module tdm_ingest_rebuf
     if (write_take) begin
       write_addr <= write_ptr;
       write_data <= {cmd_data, stage[2], stage[1], stage[0]};
-      write_parity <= antenna_parity({cmd_data, stage[2], stage[1], stage[0]})
-                      ^ NUM_ANT'(inject_pending);
+      write_parity <= antenna_parity(
+          {cmd_data, stage[2], stage[1], stage[0]}
+      ) ^ NUM_ANT'(inject_pending);
     end
   end
 
@@ -293,7 +294,7 @@ module tdm_ingest_rebuf
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      q_head <= '0;
+      q_head  <= '0;
       q_count <= '0;
     end else begin
       if (q_pop) begin
@@ -311,7 +312,7 @@ module tdm_ingest_rebuf
       end
     end
     if (q_push) begin
-      queue[Q_PTR_W'(q_head + Q_PTR_W'(q_count))] <= q_entry;
+      queue[Q_PTR_W'(q_head+Q_PTR_W'(q_count))] <= q_entry;
     end
   end
 
@@ -352,7 +353,7 @@ module tdm_ingest_rebuf
       issue_token.last_of_job = head.last && (issue_token.prb == head.prb_end)
                                 && (seq_re == head.re_last);
     end
-    issue_token.erased = head.fill || head.dead;
+    issue_token.erased   = head.fill || head.dead;
     issue_token.no_state = head.dead;
 
     if (q_count != '0) begin
@@ -374,12 +375,12 @@ module tdm_ingest_rebuf
     end else if (cleanup) begin
       issue_marker = can_issue && step_needs_marker;
       if (cleanup_step == CL_STREAM_JOB) begin
-        marker_job = held_job;
+        marker_job   = held_job;
         marker_first = 1'b1;
       end else if (cleanup_step == CL_STARTED) begin
-        marker_job = started_job;
+        marker_job   = started_job;
         marker_first = 1'b1;
-        started_pop = issue_marker;
+        started_pop  = issue_marker;
       end
     end
 
@@ -414,14 +415,14 @@ module tdm_ingest_rebuf
       end
 
       if (issue_marker) begin
-        out_job <= marker_job;
+        out_job  <= marker_job;
         out_open <= 1'b0;
       end else if (drop_entry) begin
         // The dropped job still needs its closing token
-        out_job <= head.job;
+        out_job  <= head.job;
         out_open <= 1'b1;
       end else if (issue) begin
-        out_job <= head.job;
+        out_job  <= head.job;
         out_open <= !issue_token.last_of_job;
         if (q_pop) begin
           entry_started <= 1'b0;
@@ -462,29 +463,29 @@ module tdm_ingest_rebuf
 
   // One-port RAM, the registered write wins
   tdm_ram_sp #(
-    .DEPTH(REBUF_RES),
-    .WIDTH(RE_WORD_W),
-    .MACRO_DEPTH(256),
-    .MACRO_WIDTH(256)
+      .DEPTH(REBUF_RES),
+      .WIDTH(RE_WORD_W),
+      .MACRO_DEPTH(256),
+      .MACRO_WIDTH(256)
   ) u_data (
-    .clk(clk),
-    .en(write_valid || issue_read),
-    .we(write_valid),
-    .addr(write_valid ? write_addr : read_ptr),
-    .wdata(write_data),
-    .rdata(ram_rdata)
+      .clk(clk),
+      .en(write_valid || issue_read),
+      .we(write_valid),
+      .addr(write_valid ? write_addr : read_ptr),
+      .wdata(write_data),
+      .rdata(ram_rdata)
   );
 
   tdm_ram_sp #(
-    .DEPTH(REBUF_RES),
-    .WIDTH(NUM_ANT)
+      .DEPTH(REBUF_RES),
+      .WIDTH(NUM_ANT)
   ) u_parity (
-    .clk(clk),
-    .en(write_valid || issue_read),
-    .we(write_valid),
-    .addr(write_valid ? write_addr : read_ptr),
-    .wdata(write_parity),
-    .rdata(ram_rparity)
+      .clk(clk),
+      .en(write_valid || issue_read),
+      .we(write_valid),
+      .addr(write_valid ? write_addr : read_ptr),
+      .wdata(write_parity),
+      .rdata(ram_rparity)
   );
 
   // Read stage
@@ -499,7 +500,7 @@ module tdm_ingest_rebuf
   always_ff @(posedge clk) begin
     if (issue || issue_marker) begin
       read_token <= issue_token;
-      read_data <= issue_read;
+      read_data  <= issue_read;
     end
   end
 
@@ -523,21 +524,21 @@ module tdm_ingest_rebuf
   end
 
   assign parity_error = read_valid && read_perr;
-  assign parity_info = {read_token.job.tag, read_token.prb};
+  assign parity_info  = {read_token.job.tag, read_token.prb};
 
   tdm_fifo #(
-    .T(tdm_re_t),
-    .DEPTH(OUT_DEPTH)
+      .T(tdm_re_t),
+      .DEPTH(OUT_DEPTH)
   ) u_out (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(read_valid),
-    .in_ready(out_space),
-    .in_data(out_word),
-    .out_valid(re_o.valid),
-    .out_ready(re_o.ready),
-    .out_data(re_o.data),
-    .count(out_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(read_valid),
+      .in_ready(out_space),
+      .in_data(out_word),
+      .out_valid(re_o.valid),
+      .out_ready(re_o.ready),
+      .out_data(re_o.data),
+      .count(out_count)
   );
 
   // Issue credits keep the output FIFO from overflowing
