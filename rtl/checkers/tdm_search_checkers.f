@@ -1,0 +1,1 @@
+-f rtl/checkers/tdm_search_pipe_checker.f

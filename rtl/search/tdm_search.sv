@@ -1,0 +1,121 @@
+// K-best search unit
+
+module tdm_search
+  import tdm_pkg::*;
+(
+  input  logic              clk,
+  input  logic              rst_n,
+  tdm_stream_if.dst         re_i,
+  tdm_state_rd_if.reader    state_rd,
+  tdm_stream_if.src         chan_free_o,
+  tdm_stream_if.src         recompute_o,
+  tdm_bank_load_if.loader   llr_load,
+  tdm_stream_if.src         list_o,
+  tdm_stream_if.src         y0_o,
+  tdm_ctl_if.unit           ctl
+);
+
+  localparam int unsigned INFLIGHT_W = 12;
+
+  tdm_stream_if #(.T(tdm_tok_t)) root_link ();
+
+  logic load_valid;
+  logic load_bank;
+  logic [3:0] load_level;
+  logic [SADDR_W-1:0] load_addr;
+  logic [SWORD_W-1:0] load_data;
+  logic load_set_valid;
+  logic load_set_erase;
+  logic [NUM_LEVELS-1:0][1:0] stage_free;
+  logic watchdog_hit;
+  tdm_event_t fe_event;
+  logic [TAG_W+PRB_W-1:0] fe_info;
+  logic fe_busy;
+  logic [INFLIGHT_W-1:0] inflight;
+  logic entered;
+  logic left;
+  tdm_tok_t list_token;
+  logic [TAG_W-1:0] list_tag;
+  logic [PRB_W-1:0] list_prb;
+  logic list_last;
+  logic unused_list;
+
+  // Front end
+  tdm_search_fe #(
+    .LEVELS(NUM_LEVELS)
+  ) u_fe (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .re_i          (re_i),
+    .state_rd      (state_rd),
+    .chan_free_o   (chan_free_o),
+    .recompute_o   (recompute_o),
+    .llr_load      (llr_load),
+    .tok_o         (root_link),
+    .y0_o          (y0_o),
+    .load_valid    (load_valid),
+    .load_bank     (load_bank),
+    .load_level    (load_level),
+    .load_addr     (load_addr),
+    .load_data     (load_data),
+    .load_set_valid(load_set_valid),
+    .load_set_erase(load_set_erase),
+    .stage_free    (stage_free),
+    .cfg           (ctl.cfg),
+    .ended         (ctl.ended),
+    .event_hit     (fe_event),
+    .event_info    (fe_info),
+    .busy          (fe_busy)
+  );
+
+  // Stages
+  tdm_search_pipe #(
+    .LEVELS(NUM_LEVELS),
+    .M_MAX (MAX_M)
+  ) u_pipe (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .tok_i         (root_link),
+    .tok_o         (list_o),
+    .load_valid    (load_valid),
+    .load_bank     (load_bank),
+    .load_level    (load_level),
+    .load_addr     (load_addr),
+    .load_data     (load_data),
+    .load_set_valid(load_set_valid),
+    .load_set_erase(load_set_erase),
+    .bank_free     (stage_free),
+    .watchdog_limit(ctl.cfg.watchdog_limit),
+    .watchdog_hit  (watchdog_hit)
+  );
+
+  // Tokens inside the stages
+  assign entered = root_link.valid && root_link.ready;
+  assign left = list_o.valid && list_o.ready;
+  assign list_token = list_o.data;
+  assign list_tag = list_token.job.tag;
+  assign list_prb = list_token.prb;
+  assign list_last = list_token.flags.last_of_prb;
+
+  // The list itself is read by the LLR unit only
+  assign unused_list = ^list_token;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inflight <= '0;
+    end else begin
+      inflight <= inflight + INFLIGHT_W'(entered) - INFLIGHT_W'(left);
+    end
+  end
+
+  // Control sideband
+  always_comb begin
+    ctl.event_hit = fe_event;
+    ctl.event_hit[EV_WATCHDOG] = watchdog_hit;
+    ctl.event_info = (fe_event != '0) ? fe_info : {list_tag, list_prb};
+  end
+
+  assign ctl.busy = fe_busy || (inflight != '0);
+  assign ctl.prb_done = left && list_last;
+
+endmodule

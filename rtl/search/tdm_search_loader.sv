@@ -1,0 +1,457 @@
+// PRB state loader
+
+module tdm_search_loader
+  import tdm_pkg::*;
+#(
+  parameter int unsigned LEVELS = NUM_LEVELS,
+  localparam int unsigned CONSUMERS = LEVELS + 2,
+  localparam int unsigned CONSUMER_W = $clog2(CONSUMERS + 1),
+  localparam int unsigned HDR_USED = ($bits(tdm_state_hdr_t) + SWORD_W - 1) / SWORD_W
+) (
+  input  logic                         clk,
+  input  logic                         rst_n,
+  tdm_state_rd_if.reader               state_rd,
+  input  logic [JOB_QUEUE_DEPTH-1:0]   ended,
+
+  // Contexts of the front end, one per own bank
+  input  logic                         slot_free,
+  output logic                         alloc,
+  output logic                         alloc_bank,
+  output tdm_state_hdr_t               alloc_hdr,
+  output logic                         fe_set,
+  output logic                         fe_set_erase,
+  output logic                         all_set,
+  output logic                         recomputed,
+  output logic                         current_bank,
+  output logic                         active,
+  output logic [SEQ_W-1:0]             active_seq,
+  output logic                         header_pending,
+
+  // Front end bank words
+  output logic                         fe_wr_valid,
+  output logic                         fe_wr_bank,
+  output logic [SADDR_W-1:0]           fe_wr_addr,
+  output logic [SWORD_W-1:0]           fe_wr_data,
+
+  // Stage banks
+  output logic                         load_valid,
+  output logic                         load_bank,
+  output logic [3:0]                   load_level,
+  output logic [SADDR_W-1:0]           load_addr,
+  output logic [SWORD_W-1:0]           load_data,
+  output logic                         load_set_valid,
+  output logic                         load_set_erase,
+  input  logic [LEVELS-1:0][1:0]       stage_free,
+
+  // LLR unit bank
+  tdm_bank_load_if.loader              llr_load,
+
+  tdm_stream_if.src                    chan_free_o,
+  tdm_stream_if.src                    recompute_o,
+  output logic                         parity_hit,
+  output logic [TAG_W+PRB_W-1:0]       parity_info
+);
+
+  localparam int unsigned PENDING = 4;
+  localparam int unsigned PENDING_W = $clog2(PENDING + 1);
+  localparam int unsigned FE = 0;
+  localparam int unsigned LLR = CONSUMERS - 1;
+
+  typedef enum logic [3:0] {
+    IDLE,
+    HEADER_READ,
+    HEADER_WAIT,
+    DECIDE,
+    ALLOCATE,
+    BANK_WAIT,
+    WORDS,
+    SET_WAIT,
+    DRAIN,
+    INVALIDATE,
+    REQUEST,
+    REDO_WAIT,
+    RELEASE,
+    DROP
+  } state_e;
+
+  typedef struct packed {
+    logic header;
+    logic [CONSUMER_W-1:0] consumer;
+    logic [SADDR_W-1:0] addr;
+  } pending_t;
+
+  state_e state;
+  logic [HDR_USED-1:0][SWORD_W-1:0] header_words;
+  logic [HDR_USED*SWORD_W-1:0] header_flat;
+  logic unused_header;
+  tdm_state_hdr_t header;
+  logic [2:0] header_count;
+  logic [CONSUMER_W-1:0] consumer;
+  logic [1:0] segment;
+  logic [SADDR_W-1:0] word;
+  logic allocated;
+  logic bank;
+  logic next_bank;
+  logic hits;
+  logic erase_mode;
+  logic saw_ended;
+  logic error;
+  logic live_ended;
+
+  pending_t pending[PENDING];
+  logic [$clog2(PENDING)-1:0] pending_head;
+  logic [$clog2(PENDING)-1:0] pending_tail;
+  logic [PENDING_W-1:0] pending_count;
+  logic issue;
+  logic issue_header;
+  logic [SADDR_W-1:0] issue_addr;
+  logic retire;
+  pending_t retired;
+
+  logic [SADDR_W-1:0] segment_start;
+  logic [SADDR_W-1:0] segment_length;
+  logic [1:0] segment_last;
+  logic consumer_free;
+  logic [3:0] stage_index;
+  logic [15:0][1:0] stage_free_padded;
+  logic set_now;
+
+  assign header_flat = header_words;
+  assign header = header_flat[$bits(tdm_state_hdr_t)-1:0];
+  assign unused_header = ^header_flat[HDR_USED*SWORD_W-1:$bits(tdm_state_hdr_t)];
+  assign live_ended = ended[header.info.job.seq];
+
+  // Words of each consumer
+  always_comb begin
+    int j;
+    j = (int'(consumer) >= 1 && int'(consumer) <= int'(LEVELS)) ? (int'(LEVELS) - int'(consumer)) / 2 : 0;
+    segment_start = '0;
+    segment_length = '0;
+    segment_last = '0;
+    if (consumer == CONSUMER_W'(FE)) begin
+      segment_last = 2'd1;
+      segment_start = (segment == 2'd0) ? SADDR_W'(SA_HDR) : SADDR_W'(SA_QH);
+      segment_length = (segment == 2'd0) ? SADDR_W'(HDR_USED) : SADDR_W'(SA_R - SA_QH);
+    end else if (consumer == CONSUMER_W'(LLR)) begin
+      segment_last = 2'd3;
+      case (segment)
+        2'd0: begin
+          segment_start = SADDR_W'(SA_HDR);
+          segment_length = SADDR_W'(HDR_USED);
+        end
+        2'd1: begin
+          segment_start = SADDR_W'(SA_R);
+          segment_length = SADDR_W'(MAX_LAYERS * MAX_LAYERS);
+        end
+        2'd2: begin
+          segment_start = SADDR_W'(SA_T);
+          segment_length = SADDR_W'(MAX_LAYERS * MAX_LAYERS);
+        end
+        default: begin
+          segment_start = SADDR_W'(SA_REG);
+          segment_length = SADDR_W'(MAX_LAYERS);
+        end
+      endcase
+    end else begin
+      segment_last = 2'd1;
+      segment_start = (segment == 2'd0) ? SADDR_W'(SA_RRED + 8 * j) : SADDR_W'(SA_RCP_RED + j);
+      segment_length = (segment == 2'd0) ? SADDR_W'(MAX_LAYERS) : SADDR_W'(1);
+    end
+  end
+
+  // Own bank of the consumer being loaded, levels padded to a power of two
+  assign stage_index = 4'(int'(LEVELS) - int'(consumer));
+  assign stage_free_padded = (2 * 16)'(stage_free);
+
+  always_comb begin
+    if (consumer == CONSUMER_W'(FE)) begin
+      consumer_free = 1'b1;
+    end else if (consumer == CONSUMER_W'(LLR)) begin
+      consumer_free = llr_load.bank_free[bank];
+    end else begin
+      consumer_free = stage_free_padded[stage_index][bank];
+    end
+  end
+
+  // Reads in flight
+  assign issue = (state == HEADER_READ || (state == WORDS && !erase_mode)) && !error
+              && (pending_count != PENDING_W'(PENDING));
+  assign issue_header = (state == HEADER_READ);
+  assign issue_addr = issue_header ? SADDR_W'(SA_HDR) + SADDR_W'(header_count) : segment_start + word;
+  assign retire = state_rd.rvalid;
+  assign retired = pending[pending_head];
+
+  assign state_rd.rd_en = issue;
+  assign state_rd.rd_addr = issue_addr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_head <= '0;
+      pending_tail <= '0;
+      pending_count <= '0;
+    end else begin
+      if (issue) begin
+        pending_tail <= pending_tail + 1'b1;
+      end
+      if (retire) begin
+        pending_head <= pending_head + 1'b1;
+      end
+      pending_count <= pending_count + PENDING_W'(issue) - PENDING_W'(retire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      pending[pending_tail] <= '{header: issue_header, consumer: consumer, addr: issue_addr};
+    end
+  end
+
+  // Returned words, dropped after a parity hit
+  always_ff @(posedge clk) begin
+    if (retire && retired.header && !state_rd.perr) begin
+      header_words[retired.addr[2:0]] <= state_rd.rdata;
+    end
+  end
+
+  assign fe_wr_valid = retire && !retired.header && !error && !state_rd.perr
+                    && (retired.consumer == CONSUMER_W'(FE));
+  assign fe_wr_bank = bank;
+  assign fe_wr_addr = retired.addr;
+  assign fe_wr_data = state_rd.rdata;
+
+  assign set_now = (state == SET_WAIT) && (pending_count == '0) && !error;
+
+  always_comb begin
+    load_valid = retire && !retired.header && !error && !state_rd.perr
+              && (retired.consumer != CONSUMER_W'(FE)) && (retired.consumer != CONSUMER_W'(LLR));
+    load_bank = bank;
+    load_level = load_valid ? 4'(int'(LEVELS) - int'(retired.consumer))
+                            : 4'(int'(LEVELS) - int'(consumer));
+    load_addr = retired.addr;
+    load_data = state_rd.rdata;
+    load_set_valid = set_now && (consumer != CONSUMER_W'(FE)) && (consumer != CONSUMER_W'(LLR));
+    load_set_erase = erase_mode;
+  end
+
+  assign llr_load.wr_valid = retire && !retired.header && !error && !state_rd.perr
+                          && (retired.consumer == CONSUMER_W'(LLR));
+  assign llr_load.wr_bank = bank;
+  assign llr_load.wr_addr = retired.addr;
+  assign llr_load.wr_data = state_rd.rdata;
+  assign llr_load.set_valid = set_now && (consumer == CONSUMER_W'(LLR));
+  assign llr_load.set_erase = erase_mode;
+
+  assign fe_set = set_now && (consumer == CONSUMER_W'(FE));
+  assign fe_set_erase = erase_mode;
+  assign all_set = set_now && (consumer == CONSUMER_W'(LLR));
+
+  // Entry sequence
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= IDLE;
+      header_count <= '0;
+      consumer <= '0;
+      segment <= '0;
+      word <= '0;
+      allocated <= 1'b0;
+      bank <= 1'b0;
+      next_bank <= 1'b0;
+      hits <= 1'b0;
+      erase_mode <= 1'b0;
+      saw_ended <= 1'b0;
+      error <= 1'b0;
+    end else begin
+      if (retire && state_rd.perr) begin
+        error <= 1'b1;
+      end
+      if (allocated && live_ended) begin
+        saw_ended <= 1'b1;
+      end
+
+      case (state)
+        IDLE: begin
+          if (state_rd.avail) begin
+            state <= HEADER_READ;
+            header_count <= '0;
+          end
+        end
+
+        HEADER_READ: begin
+          if (error) begin
+            state <= HEADER_WAIT;
+          end else if (issue) begin
+            header_count <= header_count + 1'b1;
+            if (header_count == 3'(HDR_USED - 1)) begin
+              state <= HEADER_WAIT;
+            end
+          end
+        end
+
+        HEADER_WAIT: begin
+          if (pending_count == '0) begin
+            state <= DECIDE;
+          end
+        end
+
+        DECIDE: begin
+          if (error && !hits) begin
+            state <= DRAIN;
+          end else if (error) begin
+            // A second hit before the context exists still needs a bank set, marked erased
+            error <= 1'b0;
+            erase_mode <= 1'b1;
+            state <= allocated ? BANK_WAIT : ALLOCATE;
+          end else if (allocated) begin
+            state <= BANK_WAIT;
+          end else if (live_ended) begin
+            state <= DROP;
+          end else begin
+            state <= ALLOCATE;
+          end
+        end
+
+        ALLOCATE: begin
+          if (live_ended && !erase_mode) begin
+            state <= DROP;
+          end else if (slot_free) begin
+            allocated <= 1'b1;
+            bank <= next_bank;
+            next_bank <= !next_bank;
+            erase_mode <= erase_mode || header.info.flags.erased;
+            consumer <= CONSUMER_W'(FE);
+            segment <= '0;
+            word <= '0;
+            state <= BANK_WAIT;
+          end
+        end
+
+        BANK_WAIT: begin
+          if (saw_ended || live_ended) begin
+            erase_mode <= 1'b1;
+          end
+          if (consumer_free) begin
+            state <= erase_mode ? SET_WAIT : WORDS;
+          end
+        end
+
+        WORDS: begin
+          if (error) begin
+            state <= DRAIN;
+          end else if (issue) begin
+            if (word == segment_length - 1'b1) begin
+              word <= '0;
+              if (segment == segment_last) begin
+                segment <= '0;
+                state <= SET_WAIT;
+              end else begin
+                segment <= segment + 1'b1;
+              end
+            end else begin
+              word <= word + 1'b1;
+            end
+          end
+        end
+
+        SET_WAIT: begin
+          if (error) begin
+            state <= DRAIN;
+          end else if (set_now) begin
+            if (consumer == CONSUMER_W'(LLR)) begin
+              state <= RELEASE;
+            end else begin
+              consumer <= consumer + 1'b1;
+              state <= BANK_WAIT;
+            end
+          end
+        end
+
+        DRAIN: begin
+          if (pending_count == '0) begin
+            error <= 1'b0;
+            word <= '0;
+            segment <= '0;
+            if (hits) begin
+              // Second hit on this PRB, so the rest of its consumers get erased banks
+              erase_mode <= 1'b1;
+              state <= allocated ? BANK_WAIT : ALLOCATE;
+            end else begin
+              hits <= 1'b1;
+              state <= INVALIDATE;
+            end
+          end
+        end
+
+        INVALIDATE: begin
+          state <= REQUEST;
+        end
+
+        REQUEST: begin
+          if (recompute_o.ready) begin
+            state <= REDO_WAIT;
+          end
+        end
+
+        REDO_WAIT: begin
+          if (live_ended) begin
+            erase_mode <= 1'b1;
+            state <= allocated ? BANK_WAIT : DROP;
+          end else if (state_rd.avail) begin
+            state <= HEADER_READ;
+            header_count <= '0;
+          end
+        end
+
+        RELEASE: begin
+          if (saw_ended || chan_free_o.ready) begin
+            state <= IDLE;
+            allocated <= 1'b0;
+            hits <= 1'b0;
+            erase_mode <= 1'b0;
+            saw_ended <= 1'b0;
+            consumer <= '0;
+          end
+        end
+
+        DROP: begin
+          state <= IDLE;
+          hits <= 1'b0;
+          erase_mode <= 1'b0;
+          saw_ended <= 1'b0;
+        end
+
+        default: state <= IDLE;
+      endcase
+    end
+  end
+
+  // The entry leaves the buffer once every consumer holds its part
+  assign state_rd.pop = ((state == RELEASE) && (saw_ended || chan_free_o.ready)) || (state == DROP);
+  assign state_rd.invalidate = (state == INVALIDATE);
+  assign chan_free_o.valid = (state == RELEASE) && !saw_ended;
+  assign chan_free_o.data = header.info.chan_entry;
+
+  // Recompute request for the PRB that failed its parity check
+  always_comb begin
+    tdm_prb_info_t request;
+    request = header.info;
+    request.recompute = 1'b1;
+    recompute_o.data = request;
+  end
+  assign recompute_o.valid = (state == REQUEST);
+
+  // Context notices for the front end
+  assign alloc = (state == ALLOCATE) && slot_free && !(live_ended && !erase_mode);
+  assign alloc_bank = next_bank;
+  assign alloc_hdr = header;
+  assign recomputed = hits && allocated;
+  assign current_bank = bank;
+  assign active = (state != IDLE) && (state != HEADER_READ) && (state != HEADER_WAIT);
+  assign active_seq = header.info.job.seq;
+  assign header_pending = (state == HEADER_READ) || (state == HEADER_WAIT)
+                       || ((state == IDLE) && state_rd.avail);
+
+  // Parity event
+  assign parity_hit = retire && state_rd.perr && !error;
+  assign parity_info = {header.info.job.tag, header.info.prb};
+
+endmodule
