@@ -326,6 +326,10 @@ def search_batch(state, y_red, job, c_eff, watchdog_limit):
 def stage(level, survivors, y_red, state, job, c_eff, watchdog_limit):
     if level >= 2 * state.layers:
         return list(survivors), False
+
+    # the top used level starts from the root whatever the token carries
+    if level == 2 * state.layers - 1:
+        survivors = [(0, (0,) * NUM_LEVELS)]
     metrics = np.array([[metric for metric, _ in survivors]], dtype=np.int64)
     symbols = np.array([[list(sym) for _, sym in survivors]], dtype=np.int64)
     y_red = np.asarray(y_red, dtype=np.int64).reshape(1, NUM_LEVELS)
