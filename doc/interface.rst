@@ -172,27 +172,38 @@ stream accepts. The checks on a PRB are:
 * the first beat has ``sop`` high, and no other beat has it;
 * ``tlast`` is high on the last beat and on no other beat;
 * the PRB number is the next one expected in the job;
-* a start-of-job beat arrives only where a job is expected, and carries the tag of the
-  oldest job that this stream has not started.
+* a start-of-job beat carries the tag of a job that this stream may start (see below).
 
 When a check fails, the stream logs a framing event (channel or RE class) and discards
 beats up to the next beat with ``sop`` high. The PRB in which the error was found is
-erased. The PRB at the ``sop`` beat is then taken by its received number:
+erased. When the failing check is the PRB number of a ``sop`` beat, that beat itself is
+the next ``sop`` beat. The PRB at the ``sop`` beat is then taken by its received number:
 
 * a number within the job's remaining range is accepted, and every expected PRB before
   it is erased as missing;
 * a number below the next expected one, or past the job's last PRB, is discarded, and
-  the stream waits for the next ``sop`` beat;
-* a start-of-job beat ends the current job. Every PRB of that job not yet received is
-  erased, and the beat is then checked as the start of the next job.
+  the stream waits for the next ``sop`` beat.
 
-A start-of-job beat whose tag is not the oldest unstarted job's tag is handled as
-follows. If the tag belongs to a later job in the queue, every job ahead of it completes
-with all its PRBs erased, and that job starts at this beat. If the tag belongs to no
-queued job, the oldest unstarted job starts at this beat anyway, and this PRB is erased.
-A ``sop`` beat that arrives when the stream expects a start-of-job beat but has ``soj``
-low is a framing error and is discarded. A start-of-job beat that arrives when no job is
-queued is discarded without an event.
+The channel stream may start the oldest queued job (the head) or a later queued job. The
+RE stream may start the oldest job in its list of started jobs or a later one in that
+list. A start-of-job beat is handled as follows:
+
+* with the tag of the job that the stream may start next, it ends the current job, if
+  one is open, and every PRB of that job not yet received is erased. The tagged job
+  starts at this beat;
+* with the tag of a later job that the stream may start, it ends the current job in the
+  same way, every job ahead of the tagged one completes with all its PRBs erased, and the
+  tagged job starts at this beat;
+* with any other tag (a tag that is not queued, or the tag of a job that this stream has
+  already started), it is a framing error. Inside a job, the stream drains to the next
+  ``sop`` beat and stays in the current job. Where a job is expected, the beat is
+  discarded;
+* when no job is queued, it is discarded without an event. The RE stream waits instead
+  while its list is empty and a job is queued.
+
+A ``sop`` beat with ``soj`` low where the stream expects a start-of-job beat is a framing
+error and is discarded. Tags must be unique among the jobs that are queued or running,
+and a push that repeats such a tag is rejected.
 
 Erasure of a PRB on the channel stream erases its 144 REs. Erasure on the RE stream
 erases the REs of that PRB only. An erased PRB still passes every unit, so PRB order is
