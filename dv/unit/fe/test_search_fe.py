@@ -1,0 +1,393 @@
+"""Search front end against the bit-true model's front end and the backlog rule."""
+
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+from tdm_model import Job, bittrue as bt, stimulus
+import tdm_words as tw
+
+LEVELS = 16
+RE_PER_PRB = 144
+CFG = [("watchdog_limit", 4), ("re_interval", 16), ("watermark", 16), ("tight_shift", 3),
+       ("llr_clip", 7)]
+EV_PARITY_STATE = 4
+EV_TIGHTENED = 9
+TIMEOUT = 20000
+
+
+class Entry:
+    """One state entry with the parity hits to inject, one set of word offsets per load."""
+
+    def __init__(self, words, hits=()):
+        self.words = words
+        self.hits = [set(hit) for hit in hits]
+        self.attempt = 0
+        self.complete = True
+
+
+class Bench:
+    def __init__(self, dut, seed, re_stall=0.2, tok_stall=0.2, y0_stall=0.2, interval=1953,
+                 watermark=192, shift=1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.re_stall = re_stall
+        self.tok_stall = tok_stall
+        self.y0_stall = y0_stall
+        self.cfg = {"watchdog_limit": 8, "re_interval": interval, "watermark": watermark,
+                    "tight_shift": shift, "llr_clip": 127}
+        self.entries = []
+        self.res = []
+        self.expected_tokens = []
+        self.expected_y0 = []
+        self.expected_loads = {}
+        self.expected_free = []
+        self.ended = 0
+        self.starts = []
+        self.events = []
+        self.recomputes = []
+
+    async def start(self):
+        dut = self.dut
+        Clock(dut.clk, 2, unit="ns").start()
+        for name in ("re_valid", "re_data", "state_avail", "state_rvalid", "state_rdata",
+                     "state_perr", "chan_free_ready", "recompute_ready", "llr_bank_free",
+                     "stage_free", "tok_ready", "y0_ready", "ended"):
+            getattr(dut, name).value = 0
+        dut.cfg.value = tw.pack(CFG, self.cfg)
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 5)
+        dut.rst_n.value = 1
+
+    async def run(self, limit=TIMEOUT):
+        dut = self.dut
+        reads = [None, None]
+        stage_valid = [[0, 0] for _ in range(LEVELS)]
+        llr_valid = [0, 0]
+        stage_words = [[{}, {}] for _ in range(LEVELS)]
+        llr_words = [{}, {}]
+        loads = {}
+        pipe = []
+        re_index = 0
+        re_valid = 0
+        tok_index = 0
+        y0_index = 0
+        free_index = 0
+        cycle = 0
+        idle = 0
+        while tok_index < len(self.expected_tokens) or y0_index < len(self.expected_y0):
+            await ReadOnly()
+            cycle += 1
+            idle += 1
+            assert idle < limit, f"stuck at token {tok_index}, y0 {y0_index}, RE {re_index}"
+
+            # RE source
+            if re_valid and int(dut.re_ready.value):
+                self.starts.append(cycle)
+                re_index += 1
+                re_valid = 0
+                idle = 0
+
+            # State buffer: reads, pops and invalidation
+            head = self.entries[0] if self.entries else None
+            returned = reads.pop(0)
+            rd_en = int(dut.state_rd_en.value)
+            reads.append(int(dut.state_rd_addr.value) if rd_en else None)
+            if rd_en:
+                assert head is not None and head.complete, "read without an available entry"
+            pop = int(dut.state_pop.value)
+            invalidate = int(dut.state_invalidate.value)
+            read_word = None
+            if returned is not None:
+                hit = head is not None and head.attempt < len(head.hits) and returned in head.hits[head.attempt]
+                read_word = (head.words.get(returned, 0), int(hit))
+            if invalidate:
+                head.complete = False
+            if pop:
+                self.entries.pop(0)
+            if int(dut.recompute_valid.value) and int(dut.recompute_ready.value):
+                self.recomputes.append(tw.unpack(tw.PRB_INFO, int(dut.recompute_data.value)))
+                head.attempt += 1
+                head.redo_at = cycle + 20
+
+            # Channel entries freed
+            if int(dut.chan_free_valid.value) and int(dut.chan_free_ready.value):
+                assert free_index < len(self.expected_free), "extra channel entry freed"
+                assert int(dut.chan_free_data.value) == self.expected_free[free_index], \
+                    f"freed channel entry {int(dut.chan_free_data.value)}"
+                free_index += 1
+
+            # Stage and LLR banks
+            if int(dut.load_valid.value):
+                level = int(dut.load_level.value)
+                bank = int(dut.load_bank.value)
+                assert not stage_valid[level][bank], f"write into valid bank {bank} of level {level}"
+                stage_words[level][bank][int(dut.load_addr.value)] = int(dut.load_data.value)
+            if int(dut.load_set_valid.value):
+                level = int(dut.load_level.value)
+                bank = int(dut.load_bank.value)
+                assert not stage_valid[level][bank]
+                stage_valid[level][bank] = 1
+                self.check_load(("stage", level), stage_words[level][bank],
+                                int(dut.load_set_erase.value), bank)
+                stage_words[level][bank] = {}
+            if int(dut.llr_wr_valid.value):
+                bank = int(dut.llr_wr_bank.value)
+                assert not llr_valid[bank]
+                llr_words[bank][int(dut.llr_wr_addr.value)] = int(dut.llr_wr_data.value)
+            if int(dut.llr_set_valid.value):
+                bank = int(dut.llr_wr_bank.value)
+                assert not llr_valid[bank]
+                llr_valid[bank] = 1
+                self.check_load(("llr",), llr_words[bank], int(dut.llr_set_erase.value), bank)
+                llr_words[bank] = {}
+
+            # Tokens into a model of the stages, which releases the banks in order
+            if int(dut.tok_valid.value) and int(dut.tok_ready.value):
+                word = int(dut.tok_data.value)
+                got = tw.unpack(tw.TOKEN, word, signed_fields=("yred",))
+                self.check_token(tok_index, got)
+                flags = got["flags"]
+                if flags["last_of_prb"]:
+                    bank = flags["bank"]
+                    assert all(stage_valid[level][bank] for level in range(LEVELS)) and llr_valid[bank], \
+                        f"token {tok_index} closes bank {bank} before every consumer holds it"
+                pipe.append((cycle + self.rng.randint(3, 30), flags))
+                tok_index += 1
+                idle = 0
+            if int(dut.y0_valid.value) and int(dut.y0_ready.value):
+                got = tw.unpack(tw.Y0, int(dut.y0_data.value), signed_fields=("y0",))
+                expected = self.expected_y0[y0_index]
+                assert got == expected, f"y0 word {y0_index}: {got} != {expected}"
+                y0_index += 1
+                idle = 0
+            while pipe and pipe[0][0] <= cycle:
+                _, flags = pipe.pop(0)
+                if flags["last_of_prb"]:
+                    for level in range(LEVELS):
+                        stage_valid[level][flags["bank"]] = 0
+                    llr_valid[flags["bank"]] = 0
+
+            hits = int(dut.event_hit.value)
+            if hits:
+                self.events.append((cycle, hits, int(dut.event_info.value)))
+
+            await RisingEdge(dut.clk)
+
+            # Next inputs
+            if not re_valid and re_index < len(self.res) and self.rng.random() >= self.re_stall:
+                re_valid = 1
+                dut.re_data.value = self.res[re_index]
+            dut.re_valid.value = re_valid
+            for entry in self.entries[:1]:
+                if not entry.complete and getattr(entry, "redo_at", None) and cycle >= entry.redo_at:
+                    entry.complete = True
+                    entry.redo_at = None
+            dut.state_avail.value = int(bool(self.entries) and self.entries[0].complete)
+            dut.state_rvalid.value = int(read_word is not None)
+            dut.state_rdata.value = read_word[0] if read_word else 0
+            dut.state_perr.value = read_word[1] if read_word else 0
+            dut.chan_free_ready.value = int(self.rng.random() < 0.7)
+            dut.recompute_ready.value = int(self.rng.random() < 0.5)
+            dut.tok_ready.value = int(self.rng.random() >= self.tok_stall)
+            dut.y0_ready.value = int(self.rng.random() >= self.y0_stall)
+            free = 0
+            for level in range(LEVELS):
+                for bank in range(2):
+                    if not stage_valid[level][bank]:
+                        free |= 1 << (2 * level + bank)
+            dut.stage_free.value = free
+            dut.llr_bank_free.value = (0 if llr_valid[0] else 1) | (0 if llr_valid[1] else 2)
+            dut.ended.value = self.ended
+        assert free_index == len(self.expected_free), f"{free_index} channel entries freed"
+        for _ in range(40):
+            await RisingEdge(dut.clk)
+        assert int(dut.busy.value) == 0, "front end still busy"
+        self.dut._log.info("%d tokens and y0 words match", tok_index)
+
+    def check_load(self, consumer, words, erase, bank):
+        queue = self.expected_loads.setdefault(consumer, [])
+        assert queue, f"unexpected load of {consumer}"
+        expected, expected_erase, expected_bank = queue.pop(0)
+        assert erase == expected_erase, f"{consumer}: erase mark {erase}"
+        assert bank == expected_bank, f"{consumer}: bank {bank} != {expected_bank}"
+        if not erase:
+            assert words == expected, f"{consumer}: words differ"
+
+    def check_token(self, index, got):
+        expected = self.expected_tokens[index]
+        for name in ("prb", "re_idx", "count", "c_eff", "metric", "sym"):
+            assert got[name] == expected[name], f"token {index}: {name} {got[name]} != {expected[name]}"
+        for name, value in expected["flags"].items():
+            assert got["flags"][name] == value, \
+                f"token {index}: flag {name} {got['flags'][name]} != {value}"
+        for name, value in expected["prb_flags"].items():
+            assert got["prb_flags"][name] == value, f"token {index}: PRB flag {name}"
+        assert got["yred"] == expected["yred"], f"token {index}: yred {got['yred']} != {expected['yred']}"
+        assert got["job"]["tag"] == expected["tag"]
+        if index % 40 == 0:
+            self.dut._log.info("token %d matches the model", index)
+
+
+def zero_prb_flags():
+    return {"erased": 0, "rank_def": 0, "capped": 0, "recomputed": 0}
+
+
+def add_prb(bench, rng, job, prb, count, bank, chan_entry, first_prb=False, last_prb=False,
+            header_erased=False, erased_res=(), hits=(), second_hit=False):
+    """Queue one PRB: its state entry, REs and every expected output."""
+    generator = np.random.default_rng(rng.randint(0, 1 << 30))
+    H = stimulus.rayleigh_channel(generator, job.layers)
+    case = stimulus.transmit(generator, H, job, 20.0, count)
+    state = bt.prepare(case.H_q, case.nvar_q, job, erased=header_erased)
+    flags = {"erased": int(header_erased), "rank_def": int(state.rank_def),
+             "capped": int(state.prb_capped), "recomputed": 0}
+    words = tw.state_words(state, job, prb=prb, chan_entry=chan_entry, flags=flags)
+    bench.entries.append(Entry(words, hits))
+    bench.expected_free.append(chan_entry)
+    erase_banks = header_erased or second_hit
+    prb_flags = dict(flags)
+    if hits:
+        prb_flags["recomputed"] = 1
+    if second_hit:
+        prb_flags["erased"] = 1
+    for level in range(LEVELS):
+        j = (LEVELS - 1 - level) // 2
+        expected = {tw.SA_RRED + 8 * j + k: words[tw.SA_RRED + 8 * j + k] for k in range(8)}
+        expected[tw.SA_RCP_RED + j] = words[tw.SA_RCP_RED + j]
+        bench.expected_loads.setdefault(("stage", LEVELS - 1 - level), []).append(
+            (expected, int(erase_banks), bank))
+    bench.expected_loads.setdefault(("llr",), []).append(
+        (dict(tw.llr_words(words)), int(erase_banks), bank))
+    for re_idx in range(count):
+        y = case.y_q[re_idx]
+        erased = re_idx in erased_res or erase_banks
+        y0, y_red = bt.frontend(state, y)
+        first = re_idx == 0
+        last = re_idx == count - 1
+        bench.res.append(tw.pack(tw.RE, {
+            "job": tw.job_fields(job), "prb": prb, "re_idx": re_idx, "first_of_prb": int(first),
+            "last_of_prb": int(last), "first_of_job": int(first and first_prb),
+            "last_of_job": int(last and last_prb), "erased": int(re_idx in erased_res),
+            "y": [int(v) for pair in y for v in pair]}))
+        bench.expected_tokens.append({
+            "tag": job.tag, "prb": prb, "re_idx": re_idx, "count": 1, "c_eff": job.c,
+            "metric": [0] * 8, "sym": [0] * 128,
+            "flags": {"first_of_prb": int(first), "last_of_prb": int(last),
+                      "first_of_job": int(first and first_prb), "last_of_job": int(last and last_prb),
+                      "erased": int(erased), "marker": 0, "watchdog": 0, "bank": bank},
+            "prb_flags": prb_flags,
+            "yred": [0] * 16 if erased else [int(v) for v in np.asarray(y_red).reshape(-1)],
+            "erased": erased})
+        bench.expected_y0.append({
+            "close_prb": 0,
+            "y0": [0] * 16 if erased else [int(v) for v in np.asarray(y0).reshape(-1)]})
+
+
+def expect_backlog(bench):
+    """Tightened flags from the documented backlog rule and the cycles in which REs started."""
+    interval = max(bench.cfg["re_interval"], 256)
+    tight_prb = False
+    count = 0
+    for index, token in enumerate(bench.expected_tokens):
+        cycle = bench.starts[index]
+        flags = token["flags"]
+        if flags["first_of_job"]:
+            start_cycle, accepted, started = cycle, 0, 0
+        if flags["first_of_prb"]:
+            accepted += RE_PER_PRB
+        released = min(1 + (cycle - start_cycle) * 256 // interval, 0xFFFF)
+        backlog = min(released, accepted) - started
+        over = backlog > bench.cfg["watermark"]
+        tight_prb = over or (tight_prb and not flags["first_of_prb"] and not flags["first_of_job"])
+        started += 1
+        tight = tight_prb and not token["erased"]
+        count += int(tight)
+        yield index, tight, None
+    bench.dut._log.info("%d REs tightened by the rule", count)
+
+
+@cocotb.test()
+async def test_prb_switches(dut):
+    """Back-to-back jobs and PRBs with bank reloads, erased REs and an erased PRB, random stalls."""
+    bench = Bench(dut, seed=21)
+    await bench.start()
+    rng = random.Random(2101)
+    bank = 0
+    entry = 0
+    for number, layers in enumerate((8, 3, 1)):
+        job = Job(layers=layers, mods=tuple(rng.randint(0, 3) for _ in range(layers)), m=8,
+                  c=rng.randint(16, 100), lll_en=number % 2, tag=10 + number, seq=number)
+        for prb in range(3):
+            add_prb(bench, rng, job, prb, rng.randint(4, 12), bank, entry % 8,
+                    first_prb=prb == 0, last_prb=prb == 2, header_erased=(number == 1 and prb == 1),
+                    erased_res=(0, 2) if prb == 2 else ())
+            bank ^= 1
+            entry += 1
+    for token in bench.expected_tokens:
+        token["flags"]["tightened"] = 0
+    await bench.run()
+
+
+@cocotb.test()
+async def test_backlog_watermark(dut):
+    """A slow output with a low watermark and a short RE interval tightens REs by the rule."""
+    bench = Bench(dut, seed=22, re_stall=0.0, tok_stall=0.85, y0_stall=0.3, interval=600,
+                  watermark=4, shift=2)
+    await bench.start()
+    rng = random.Random(2202)
+    job = Job(layers=2, mods=(1, 2), m=4, c=99, tag=7, seq=3)
+    for prb in range(3):
+        add_prb(bench, rng, job, prb, 30, prb % 2, prb, first_prb=prb == 0, last_prb=prb == 2)
+    for token in bench.expected_tokens:
+        token["flags"].pop("tightened", None)
+        token["c_eff_any"] = True
+    saved = {name: [] for name in ("c_eff",)}
+    for token in bench.expected_tokens:
+        saved["c_eff"].append(token.pop("c_eff"))
+        token["c_eff"] = None
+    # The flags depend on timing, so they are checked after the run against the recorded starts
+    original = bench.check_token
+    seen = []
+
+    def check(index, got):
+        seen.append((got["flags"]["tightened"], got["c_eff"]))
+        bench.expected_tokens[index]["c_eff"] = got["c_eff"]
+        original(index, got)
+
+    bench.check_token = check
+    await bench.run()
+    for index, tight, _ in expect_backlog(bench):
+        flag, got_c = seen[index]
+        assert flag == int(tight), f"RE {index}: tightened {flag}, rule says {int(tight)}"
+        expected_c = saved["c_eff"][index] >> bench.cfg["tight_shift"] if tight else saved["c_eff"][index]
+        assert got_c == expected_c, f"RE {index}: c_eff {got_c} != {expected_c}"
+    tightened = sum(flag for flag, _ in seen)
+    assert tightened > 0, "the slow output never tightened an RE"
+    events = [event for event in bench.events if event[1] >> EV_TIGHTENED & 1]
+    dut._log.info("%d REs tightened, %d tightening events", tightened, len(events))
+    assert events, "no tightening event"
+
+
+@cocotb.test()
+async def test_state_parity(dut):
+    """A parity hit asks for a recompute and reloads, and a second hit erases the PRB."""
+    bench = Bench(dut, seed=23)
+    await bench.start()
+    rng = random.Random(2303)
+    job = Job(layers=4, mods=(2, 2, 1, 0), m=8, c=64, tag=33, seq=5)
+    add_prb(bench, rng, job, 0, 6, 0, 0, first_prb=True)
+    add_prb(bench, rng, job, 1, 6, 1, 1, hits=[{20}])
+    add_prb(bench, rng, job, 2, 6, 0, 2, hits=[{3}, {40}], second_hit=True)
+    add_prb(bench, rng, job, 3, 6, 1, 3, last_prb=True)
+    for token in bench.expected_tokens:
+        token["flags"]["tightened"] = 0
+    await bench.run()
+    assert len(bench.recomputes) == 2, f"{len(bench.recomputes)} recompute requests"
+    assert [request["prb"] for request in bench.recomputes] == [1, 2]
+    assert all(request["recompute"] for request in bench.recomputes)
+    parity = [event for event in bench.events if event[1] >> EV_PARITY_STATE & 1]
+    assert len(parity) == 3, f"{len(parity)} parity events"
