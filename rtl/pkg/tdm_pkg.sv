@@ -146,7 +146,9 @@ package tdm_pkg;
     REJ_LAYERS     = 4'd6,
     REJ_DELTA      = 4'd7,
     REJ_M          = 4'd8,
-    REJ_RESERVED   = 4'd9
+    REJ_RESERVED   = 4'd9,
+    REJ_SEQ_BUSY   = 4'd10,
+    REJ_DUP_TAG    = 4'd11
   } tdm_reject_e;
 
   // Complex values
