@@ -1,0 +1,132 @@
+"""Top-level corner cases."""
+
+import random
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles
+
+import tdm_regs as regs
+from tdm_model import bittrue
+from tdm_top_env import RE_PER_PRB, CheckError, JobStim, PrbData, make_stimulus, random_job, setup
+
+
+def model_states(stim):
+    return [bittrue.prepare(prb.H_q, prb.nvar_q, stim.job) for prb in stim.prbs]
+
+
+def duplicate_columns(rng, job):
+    H = np.sqrt(0.25) * (rng.standard_normal((8, job.layers)) + 1j * rng.standard_normal((8, job.layers)))
+    H[:, 1] = H[:, 0]
+    return H
+
+
+def dead_antenna(rng, job):
+    H = np.sqrt(0.25) * (rng.standard_normal((8, job.layers)) + 1j * rng.standard_normal((8, job.layers)))
+    H[3, :] = 0
+    return H
+
+
+@cocotb.test()
+async def test_rank_deficient(dut):
+    env = await setup(dut, 71)
+    rng = random.Random(71)
+    cases = (("duplicate columns", 4, duplicate_columns), ("dead antenna", 8, dead_antenna))
+    for index, (name, layers, channel) in enumerate(cases):
+        job = random_job(rng, layers=layers, prb_count=1, tag=70 + index, lll_en=index)
+        stim = make_stimulus(job, 7100 + index, ebn0_db=30.0, channel=channel)
+
+        # Report the smallest noise variance, so that the extension cannot lift the rank
+        for prb in stim.prbs:
+            prb.nvar_q = 1
+        flags = [state.rank_def for state in model_states(stim)]
+        if not all(flags):
+            raise CheckError(f"{name}: the model does not flag rank deficiency")
+        dut._log.info("%s: rank deficiency flagged by the model", name)
+        await env.run_job(stim)
+    events = await env.read(regs.event_count(regs.EV_RANK_DEF))
+    if events != len(cases):
+        raise CheckError(f"RANK_DEF count {events}, expected {len(cases)}")
+    await env.finish()
+
+
+def full_scale_prb(rng, nvar_q):
+    corners = np.array([-(1 << 15), (1 << 15) - 1])
+    H_q = corners[rng.integers(0, 2, (8, 8, 2))]
+    y_q = corners[rng.integers(0, 2, (RE_PER_PRB, 8, 2))]
+    return PrbData(H_q=H_q.astype(np.int64), nvar_q=nvar_q, y_q=y_q.astype(np.int64))
+
+
+@cocotb.test()
+async def test_full_scale(dut):
+    env = await setup(dut, 72)
+    rng = random.Random(72)
+    generator = np.random.default_rng(72)
+    for index, (layers, lll_en, nvar_q) in enumerate(((8, 0, 0), (8, 1, 1), (3, 1, 0))):
+        job = random_job(rng, layers=layers, prb_count=1, tag=80 + index, lll_en=lll_en,
+                         adaptive_en=lll_en, m=8, llr_scale=255)
+        stim = JobStim(job=job, prbs=[full_scale_prb(generator, nvar_q)])
+        dut._log.info("full scale, %d layers, LLL %d, nvar %d", layers, lll_en, nvar_q)
+        await env.run_job(stim)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_swap_cap(dut):
+    env = await setup(dut, 73)
+    rng = random.Random(73)
+    capped = 0
+    for index, cap in enumerate((0, 1, 2)):
+        job = random_job(rng, layers=8, mods=(2,) * 8, prb_count=2, tag=90 + index, lll_en=1,
+                         adaptive_en=1, swap_cap=cap, delta=99)
+        stim = make_stimulus(job, 7300 + index, ebn0_db=23.0)
+        capped += sum(state.prb_capped for state in model_states(stim))
+        await env.run_job(stim)
+    dut._log.info("%d PRBs capped in the model", capped)
+    if not capped:
+        raise CheckError("no PRB hit the swap cap")
+    events = await env.read(regs.event_count(regs.EV_LLL_CAP))
+    if events != capped:
+        raise CheckError(f"LLL_CAP count {events}, expected {capped}")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_abort_under_backpressure(dut):
+    env = await setup(dut, 74, input_gaps=0.1, backpressure=0.3)
+    rng = random.Random(74)
+    for flush in (0, 1):
+        # Hold the output while a job fills the block
+        job = random_job(rng, layers=4, mods=(1, 2, 3, 0) + (0,) * 4, m=8, prb_count=3,
+                         tag=100 + flush, lll_en=1, adaptive_en=1)
+        queued = random_job(rng, layers=2, prb_count=1, tag=110 + flush)
+        await env.push(job)
+        await env.push(queued)
+        stim = make_stimulus(job, rng.getrandbits(32), ebn0_db=20.0)
+        queued_stim = make_stimulus(queued, rng.getrandbits(32), ebn0_db=20.0)
+        job_expect = env.expect(stim)
+        env.hold_output(True)
+        env.send(stim)
+        await ClockCycles(dut.clk, 3000)
+
+        # Abort while the output is held, then let it go
+        job_expect.aborted = True
+        queued_expect = env.expect(queued_stim, res=set() if flush else None)
+        queued_expect.aborted = bool(flush)
+        await env.write(regs.CONTROL, regs.CONTROL_ABORT | (regs.CONTROL_FLUSH if flush else 0))
+        dut._log.info("abort%s written with the output held", " and flush" if flush else "")
+        await ClockCycles(dut.clk, 200)
+        env.hold_output(False)
+        records = [job_expect, queued_expect] if not flush else [queued_expect, job_expect]
+        if not flush:
+            env.send(queued_stim)
+        for expected in records:
+            await env.check_record(expected)
+        dut._log.info("aborted job: %d REs left, %d erased", job_expect.seen, job_expect.erased_seen)
+        if job_expect.erased_seen == 0:
+            raise CheckError("no RE of the aborted job left erased")
+
+        # Run the next job bit-exact
+        follow = random_job(rng, layers=5, prb_count=1, tag=120 + flush, lll_en=1, adaptive_en=1)
+        await env.run_job(make_stimulus(follow, rng.getrandbits(32), ebn0_db=20.0))
+    await env.finish()
