@@ -1,0 +1,114 @@
+// Search front end checker
+
+module tdm_search_fe_checker
+  import tdm_pkg::*;
+(
+  input logic                        clk,
+  input logic                        rst_n,
+  input logic                        tok_valid,
+  input logic                        tok_ready,
+  input logic [$bits(tdm_tok_t)-1:0] tok_data,
+  input logic                        y0_valid,
+  input logic                        y0_ready,
+  input logic [$bits(tdm_y0_t)-1:0]  y0_data,
+  input logic                        handshake,
+  input logic                        y0_full,
+  input logic                        take_token,
+  input logic                        take_closer,
+  input logic                        closes_backed,
+  input logic                        need_fe_bank,
+  input logic                        fe_loaded,
+  input logic                        all_loaded,
+  input logic                        issue_free,
+  input logic                        tight,
+  input logic                        tight_new
+);
+
+  tdm_tok_t token;
+  logic unused_fields;
+
+  assign token = tdm_tok_t'(tok_data);
+  assign unused_fields = ^{token.job, token.prb, token.re_idx, token.prb_flags, token.c_eff,
+                           token.yred, token.count, token.metric, token.sym};
+
+  // Output handshakes
+  tdm_stream_checker #(
+    .WIDTH($bits(tdm_tok_t)),
+    .CHECK_RESET(1'b1)
+  ) u_tok_stream (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid(tok_valid),
+    .ready(tok_ready),
+    .data(tok_data)
+  );
+
+  tdm_stream_checker #(
+    .WIDTH($bits(tdm_y0_t)),
+    .CHECK_RESET(1'b1)
+  ) u_y0_stream (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid(y0_valid),
+    .ready(y0_ready),
+    .data(y0_data)
+  );
+
+  // Token and y0 word leave together
+  a_side_room : assert property (@(posedge clk) disable iff (!rst_n)
+    handshake |-> !y0_full)
+  else $error("token sent while the y0 FIFO was full");
+
+  // Bank rules
+  a_own_bank : assert property (@(posedge clk) disable iff (!rst_n)
+    take_token && need_fe_bank |-> fe_loaded)
+  else $error("RE started before the front end bank was loaded");
+
+  a_close_loaded : assert property (@(posedge clk) disable iff (!rst_n)
+    (take_token && closes_backed) || take_closer |-> all_loaded)
+  else $error("PRB closed before every consumer held its bank");
+
+  a_one_issue : assert property (@(posedge clk) disable iff (!rst_n)
+    take_token || take_closer |-> issue_free)
+  else $error("token issued while the issue stage was busy");
+
+  // Backlog trigger and flags
+  a_tight_new : assert property (@(posedge clk) disable iff (!rst_n)
+    tight_new |-> tight)
+  else $error("tightening event without a tightened RE");
+
+  a_tight_not_erased : assert property (@(posedge clk) disable iff (!rst_n)
+    tok_valid |-> !(token.flags.tightened && token.flags.erased))
+  else $error("erased RE flagged tightened");
+
+  a_marker_erased : assert property (@(posedge clk) disable iff (!rst_n)
+    tok_valid && token.flags.marker |-> token.flags.erased)
+  else $error("marker token not erased");
+
+  a_root_count : assert property (@(posedge clk) disable iff (!rst_n)
+    tok_valid |-> token.count == CNT_W'(1))
+  else $error("root token without exactly one survivor");
+
+endmodule
+
+bind tdm_search_fe tdm_search_fe_checker u_fe_checker (
+  .clk(clk),
+  .rst_n(rst_n),
+  .tok_valid(tok_o.valid),
+  .tok_ready(tok_o.ready),
+  .tok_data(tok_o.data),
+  .y0_valid(y0_o.valid),
+  .y0_ready(y0_o.ready),
+  .y0_data(y0_o.data),
+  .handshake(handshake),
+  .y0_full(y0_full),
+  .take_token(take_token),
+  .take_closer(take_closer),
+  .closes_backed(closes_backed),
+  .need_fe_bank(need_fe_bank),
+  .fe_loaded(head_context.fe_loaded),
+  .all_loaded(head_context.all_loaded),
+  .issue_free(issue_free),
+  .tight(tight),
+  .tight_new(tight_new)
+);
