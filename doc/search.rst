@@ -1,0 +1,234 @@
+Search and LLR units
+====================
+
+Front end
+---------
+
+The front end of ``tdm_search`` turns every RE record from ``tdm_ingest`` into a root token
+for the 16 stages and a ``y0`` word for ``tdm_llr``, and it loads the PRB state of every
+consumer from ``tdm_state_buf``. The arithmetic is the front end section of the numerics
+document. ``tdm_search`` contains the front end (``tdm_search_fe``) and the stage pipeline
+(``tdm_search_pipe``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``tdm_search_fe``
+     - token intake, PRB contexts, issue stage, output to the stages and the side FIFO
+   * - ``tdm_search_loader``
+     - state reads, bank loads of every consumer, parity recovery, channel entry release
+   * - ``tdm_search_fe_bank``
+     - the two banks of ``Qh``, ``s``, ``Qh_red`` and ``s_red``, in flops
+   * - ``tdm_search_rotate``
+     - 32 complex multipliers, four rows of ``Q1^H`` or ``Qh_red`` against the 8 antennas
+       each cycle
+   * - ``tdm_search_backlog``
+     - air-interface schedule and watermark
+   * - ``tdm_search_y0_fifo``
+     - 256-entry side FIFO through the RAM wrapper
+
+Datapath
+~~~~~~~~
+
+An RE that is not erased occupies the issue stage for 4 cycles, one group of four rows a
+cycle (rows 0 to 7 give ``y0``, rows 8 to 15 give ``y_red``). Every product has its own
+register stage, and the results appear 8 cycles after the last group. The front end
+therefore takes one RE every 4 cycles, which is faster than the stages. An erased RE, a
+marker and a closing marker use one issue cycle and carry zeros.
+
+The front end sends every token to the stages together with its ``y0`` word to the side
+FIFO, so the two streams hold the same tokens in the same order. ``tdm_llr`` pairs them one
+to one. The FIFO is a one-port RAM in which writes have priority, and a two-entry buffer
+after the RAM feeds ``y0_o``. The stage output ``tok_o`` is valid only while the FIFO has
+room, and nothing else writes the FIFO, so a token that is offered always stays offered.
+
+Root tokens carry ``count = 1``, a zero metric and zero symbols. The stage of the top used
+level ignores them and starts from its own root, as the numerics document says.
+
+Token fields
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``job``, ``prb``, ``re_idx``
+     - from the RE record
+   * - ``flags.erased``
+     - the RE record's ``erased``, a marker, a job that has ended or has ``no_state`` set, or
+       a PRB whose bank was loaded as erased
+   * - ``flags.last_of_prb``
+     - set only when the token closes a PRB that owns a bank (see below)
+   * - ``flags.tightened``
+     - the backlog rule, never on an erased RE
+   * - ``flags.bank``
+     - bank of the PRB's context, zero for a PRB without a bank
+   * - ``prb_flags``
+     - the state header's flags, with ``recomputed`` after a parity hit and ``erased`` after
+       a second one
+   * - ``c_eff``
+     - ``c`` or ``fl(c, tight_shift)`` for a tightened RE
+   * - ``yred``
+     - ``y_red`` by real level, zero for an erased RE
+
+Loader protocol and order
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loader handles one state entry at a time, in buffer order. It reads the header words
+(``SA_HDR`` to ``SA_HDR + 4``) first. An entry whose job has ``ended`` set is popped at once,
+without any load and without releasing its channel entry. Every other entry gets a context,
+which is one of the front end's two banks, taken in turn. The loader then serves the
+consumers in pipeline order: the front end, the stages from level 15 down to level 0, and
+``tdm_llr``. For each consumer it waits until the bank is free, writes the words below, one
+per cycle as they return from the buffer, and sets the bank valid in a separate cycle after
+the last word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - consumer
+     - words
+   * - front end
+     - ``SA_HDR`` to ``SA_HDR + 4``, then ``SA_QH`` to ``SA_R - 1`` (``Qh``, ``s``,
+       ``Qh_red``, ``s_red``)
+   * - stage of level ``i``, ``j = fl(i, 1)``
+     - ``SA_RRED + 8j`` to ``SA_RRED + 8j + 7``, then ``SA_RCP_RED + j``
+   * - ``tdm_llr``
+     - ``SA_HDR`` to ``SA_HDR + 4``, ``SA_R`` to ``SA_R + 63``, ``SA_T`` to ``SA_T + 63``,
+       ``SA_REG`` to ``SA_REG + 7``
+
+When every consumer holds its part, the loader pops the entry and sends its ``chan_entry``
+on ``chan_free_o``. A PRB whose header has ``flags.erased`` set, or whose job ends during
+the load, gets its banks set valid with ``set_erase`` and no words. The entry of an ended
+job releases no channel entry.
+
+The front end sends a non-erased token only when its own bank of the PRB is valid. It
+sends the token that closes a PRB only when every consumer holds its bank for that PRB.
+Every consumer therefore sees ``set_valid`` for a bank before the token that releases it,
+even when every token of the PRB is erased and passes without waiting.
+
+A consumer must not let a token use a bank whose closing token is still inside it. The
+stages and ``tdm_llr`` drop a bank's valid bit for new tokens as soon as the closing token
+enters and free the bank once that token has left.
+
+Abort and PRBs without a bank
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A PRB owns a bank when its state entry was given a context. The tokens of a PRB of an
+ended job that has no context cross the stages with ``last_of_prb`` clear, and the closing
+token sets ``close_prb`` in its ``y0`` word instead. ``tdm_llr`` then sets ``last_of_prb`` on
+its output word. No bank is released by such a PRB.
+
+A marker closes the PRB that is open when it arrives, because after an abort the last
+released RE of a PRB may lack ``last_of_prb``. When the job's ``last_of_job`` token is an
+ended job's, the front end holds it until the loader neither works on nor still has to
+read an entry of that job. Contexts of that job that got no token are then closed with a
+marker of the front end's own (``marker = 1``, ``last_of_job = 0``, ``last_of_prb = 1``),
+which ``tdm_llr`` absorbs after it has released the bank.
+
+Parity recovery
+~~~~~~~~~~~~~~~
+
+A word read with ``perr`` is not written. The loader raises ``EV_PARITY_STATE``, waits for
+its reads to return, invalidates the entry and sends the header's ``tdm_prb_info_t`` with
+``recompute = 1`` on ``recompute_o``. When the entry is available again it reads the header
+again and resumes with the consumer that failed. Consumers loaded before the hit keep
+their banks, because a recompute gives the same words. A second hit on the same entry
+erases the PRB: the failing consumer and every later one get banks loaded as erased, and
+the front end erases the PRB's tokens from then on. If the job ends while the loader
+waits for the recompute, the entry is popped.
+
+Backlog watermark
+~~~~~~~~~~~~~~~~~
+
+The watermark is decided when an RE starts, which is the cycle in which the front end
+takes its record from ``re_i`` (``valid`` and ``ready`` high). Markers do not start. All
+counts are 16 bits and belong to the running job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - count
+     - value at the start of an RE in cycle ``t``
+   * - ``released``
+     - ``min(1 + fl((t - t0) * 256 / I), 65535)``, where ``t0`` is the start of the job's
+       first RE and ``I = max(re_interval, 256)``
+   * - ``accepted``
+     - 144 for every PRB of the job whose first RE has started, this RE's PRB included
+   * - ``started``
+     - REs of the job that started before cycle ``t``
+   * - backlog
+     - ``min(released, accepted) - started``
+
+Every PRB that ``tdm_ingest`` releases has passed its framing check, so all its REs are
+accepted by then. The front end cannot see REs that are accepted but not yet released, so
+``accepted`` is this lower bound. An RE is tightened when the backlog exceeds
+``watermark``, or when an earlier RE of the same PRB was. The comparison is made for
+erased REs too, but only REs that are not erased carry ``tightened`` and use
+``c_eff = fl(c, tight_shift)``. ``EV_TIGHTENED`` pulses on the first tightened RE of a PRB,
+with ``event_info = {tag, prb}``.
+
+Events and status
+~~~~~~~~~~~~~~~~~
+
+``ctl.busy`` of ``tdm_search`` is high while the front end holds a token, a context or a
+state entry, or any token is inside the stages. ``ctl.prb_done`` pulses when a token with
+``last_of_prb`` leaves the stages. ``EV_WATCHDOG`` comes from the stages.
+
+LLR unit
+--------
+
+``tdm_llr`` pairs every token from the stages with the next ``y0`` word and computes the LLRs
+of the tdm_llr section of the numerics document. A token that needs its bank waits until
+the bank is valid. A token that meets a bank loaded as erased leaves erased, with
+``prb_flags.erased`` set.
+
+Each RE takes 4 cycles, two candidates a cycle. Candidate metrics pass a 12-stage pipeline
+(``T v``, clipping and bits, ``R u``, the error vector, squares in their own stage, and an
+adder tree). The list of 8 is then sorted by ``{d, n}`` in a 6-layer network with one
+compare and select per layer, and every bit takes its counter-hypothesis from the first
+candidate in sorted order whose bit differs. The gain multiply runs 16 bits a cycle, split
+into two 20 by 23 products in their own stage, followed by the rounding, the clip and the
+sign. The whole unit stalls as one pipeline when ``llr_o`` is not ready.
+
+The output word holds the LLR bytes in output order, byte ``n`` in ``llr[n]``, so
+``tdm_out`` copies them without reordering. Flags are those of the token, with ``erased``
+also set for markers and erased banks and ``last_of_prb`` also set by ``close_prb``.
+``prb_flags`` also holds the flags of the bank's own header, so a PRB recomputed after its
+first tokens passed the front end is still flagged. A marker with ``last_of_job = 0`` only
+releases its bank and produces no word. ``ctl.prb_done`` pulses when a PRB's bank is
+released.
+
+Checkers
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - properties
+   * - ``tdm_llr_checker``
+     - output handshake, a token uses only a valid bank that is not closing, no write or
+       ``set_valid`` into a valid bank, every release hits a valid bank, erased words carry
+       no LLR and no clips
+   * - ``tdm_llr_sign_checker``
+     - every LLR byte has the sign of the best candidate's bit and a magnitude from 1 to the
+       clip
+   * - ``tdm_search_fe_checker``
+     - output handshakes, token and ``y0`` word leave together, a closing token only with
+       every bank loaded, ``tightened`` only on REs that are not erased
+
+Testbenches
+-----------
+
+``dv/unit/llr`` runs ``tdm_llr`` against the model's ``llr`` function on search results of
+random channels for every layer count, on lists with far-off candidates, duplicates and
+ties, with a small clip, a zero gain and ``M = 1``, with erased REs, banks loaded as erased,
+bank-less PRBs and closing markers, and with symbols mapped by py3gpp on a noise-free
+identity channel. ``dv/unit/fe`` runs the front end alone against the model's front end,
+with a model of the state buffer, the stage banks and the LLR banks. It covers back-to-back
+jobs and PRB switches with bank reloads and random stalls, erased REs and PRBs, the backlog
+rule with a slow output, and one and two parity hits.
