@@ -391,3 +391,61 @@ async def test_state_parity(dut):
     assert all(request["recompute"] for request in bench.recomputes)
     parity = [event for event in bench.events if event[1] >> EV_PARITY_STATE & 1]
     assert len(parity) == 3, f"{len(parity)} parity events"
+
+
+def add_dead_prb(bench, rng, job, prb, count, first_prb=False, cut=False, with_entry=True):
+    """A PRB of an ended job: a stale entry, if any, and erased tokens that own no bank."""
+    if with_entry:
+        generator = np.random.default_rng(rng.randint(0, 1 << 30))
+        H = stimulus.rayleigh_channel(generator, job.layers)
+        case = stimulus.transmit(generator, H, job, 20.0, 1)
+        state = bt.prepare(case.H_q, case.nvar_q, job)
+        bench.entries.append(Entry(tw.state_words(state, job, prb=prb, chan_entry=7)))
+    for re_idx in range(count):
+        first = re_idx == 0
+        last = re_idx == count - 1 and not cut
+        bench.res.append(tw.pack(tw.RE, {
+            "job": tw.job_fields(job), "prb": prb, "re_idx": re_idx, "first_of_prb": int(first),
+            "last_of_prb": int(last), "first_of_job": int(first and first_prb), "erased": 1,
+            "no_state": 1}))
+        bench.expected_tokens.append({
+            "tag": job.tag, "prb": prb, "re_idx": re_idx, "count": 1, "c_eff": job.c,
+            "metric": [0] * 8, "sym": [0] * 128,
+            "flags": {"first_of_prb": int(first), "last_of_prb": 0,
+                      "first_of_job": int(first and first_prb), "last_of_job": 0, "erased": 1,
+                      "marker": 0, "tightened": 0, "watchdog": 0, "bank": 0},
+            "prb_flags": zero_prb_flags(), "yred": [0] * 16, "erased": True})
+        bench.expected_y0.append({"close_prb": int(last), "y0": [0] * 16})
+
+
+def add_marker(bench, job, prb, closes):
+    bench.res.append(tw.pack(tw.RE, {
+        "job": tw.job_fields(job), "prb": prb, "last_of_job": 1, "erased": 1, "no_state": 1,
+        "marker": 1}))
+    bench.expected_tokens.append({
+        "tag": job.tag, "prb": prb, "re_idx": 0, "count": 1, "c_eff": job.c,
+        "metric": [0] * 8, "sym": [0] * 128,
+        "flags": {"first_of_prb": 0, "last_of_prb": 0, "first_of_job": 0, "last_of_job": 1,
+                  "erased": 1, "marker": 1, "tightened": 0, "watchdog": 0, "bank": 0},
+        "prb_flags": zero_prb_flags(), "yred": [0] * 16, "erased": True})
+    bench.expected_y0.append({"close_prb": int(closes), "y0": [0] * 16})
+
+
+@cocotb.test()
+async def test_ended_job(dut):
+    """An ended job's stale entries are dropped and its tokens pass erased without a bank."""
+    bench = Bench(dut, seed=24)
+    await bench.start()
+    rng = random.Random(2404)
+    dead = Job(layers=2, mods=(0, 1), m=4, c=50, tag=90, seq=9)
+    live = Job(layers=3, mods=(2, 2, 2), m=8, c=70, tag=91, seq=10)
+    bench.ended = 1 << dead.seq
+    add_dead_prb(bench, rng, dead, 0, 5, first_prb=True)
+    add_dead_prb(bench, rng, dead, 1, 3, cut=True, with_entry=False)
+    add_marker(bench, dead, 1, closes=True)
+    add_prb(bench, rng, live, 0, 6, 0, 1, first_prb=True)
+    add_prb(bench, rng, live, 1, 6, 1, 2, last_prb=True)
+    for token in bench.expected_tokens:
+        token["flags"].setdefault("tightened", 0)
+    await bench.run()
+    assert not bench.entries, "an entry was left in the buffer"

@@ -65,6 +65,8 @@ def pack(layout, values):
             continue
         bits = item[1]
         count = item[2] if len(item) > 2 else 1
+        if count > 1 and isinstance(value, int):
+            value = [value] * count
         parts = list(value) if count > 1 else [value]
         if count > 1 and len(parts) < count:
             parts = parts + [0] * (count - len(parts))
