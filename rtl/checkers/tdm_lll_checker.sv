@@ -23,10 +23,12 @@ module tdm_lll_checker
   input logic [SWORD_W-1:0]                          wr_data,
   input logic                                        wr_commit,
   input logic                                        wr_redo,
-  input logic                                        wr_drop
+  input logic                                        wr_drop,
+  input logic                                        flush,
+  input logic                                        commit,
+  input logic                                        held_valid,
+  input logic                                        writer_busy
 );
-
-  localparam int unsigned WR_BITS = SADDR_W + SWORD_W + 3;
 
   logic reduced;
   logic [LAYER_W-1:0] size;
@@ -138,16 +140,32 @@ module tdm_lll_checker
     result_take && !reduced |-> !core_capped && !core_overflow)
   else $error("flagged a PRB that was not reduced");
 
-  // Handshakes of both streams
-  tdm_stream_checker #(
-    .WIDTH (WR_BITS)
-  ) u_wr_stream (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .valid (wr_valid),
-    .ready (wr_ready),
-    .data  ({wr_addr, wr_data, wr_commit, wr_redo, wr_drop})
-  );
+  // Entry words are held until taken, except that a flush withdraws them
+  a_wr_held : assert property (@(posedge clk) disable iff (!rst_n)
+    wr_valid && !wr_ready && !flush |=> wr_valid && $stable({wr_addr, wr_data, wr_commit, wr_redo, wr_drop}))
+  else $error("entry word withdrawn or changed while stalled");
+
+  a_wr_known : assert property (@(posedge clk) disable iff (!rst_n)
+    !$isunknown(wr_valid) && !$isunknown(wr_ready) && !$isunknown(wr_drop)
+    && (!wr_valid || !$isunknown({wr_addr, wr_data, wr_commit, wr_redo})))
+  else $error("entry write port is unknown");
+
+  a_wr_reset : assert property (@(posedge clk)
+    !rst_n ##1 !rst_n |-> !(wr_valid && wr_ready))
+  else $error("entry word taken during reset");
+
+  // A flush leaves nothing held, and the writer drops its entry in the next cycle
+  a_flush_empty : assert property (@(posedge clk) disable iff (!rst_n)
+    flush |=> !held_valid && !result_take)
+  else $error("PRB still held after a flush");
+
+  a_flush_drop : assert property (@(posedge clk) disable iff (!rst_n)
+    flush && writer_busy && !wr_drop && !(wr_valid && wr_ready && wr_commit) |=> wr_drop)
+  else $error("entry being written is not dropped after a flush");
+
+  a_commit_report : assert property (@(posedge clk) disable iff (!rst_n)
+    commit |-> wr_valid && wr_ready && wr_commit && !wr_redo)
+  else $error("commit reported without a committed new entry");
 
   a_qr_ready_known : assert property (@(posedge clk) disable iff (!rst_n)
     !$isunknown(qr_ready))
@@ -185,5 +203,9 @@ bind tdm_lll tdm_lll_checker u_lll_checker (
   .wr_data       (state_wr.data),
   .wr_commit     (state_wr.commit),
   .wr_redo       (state_wr.redo),
-  .wr_drop       (state_wr.drop)
+  .wr_drop       (state_wr.drop),
+  .flush         (pre.flush),
+  .commit        (pre.commit),
+  .held_valid    (held_valid),
+  .writer_busy   (!writer_idle)
 );

@@ -19,7 +19,14 @@ module tdm_qr_checker
   input logic                  out_ready,
   input tdm_qr_state_t         out_data,
   input logic                  busy,
-  input logic [           1:0] root_pending
+  input logic [           1:0] root_pending,
+  input logic                  flush,
+  input logic                  commit,
+  input logic [     SEQ_W-1:0] commit_seq,
+  input logic                  list_match,
+  input logic [           2:0] list_count,
+  input logic [           2:0] list_issued,
+  input logic [JOB_QUEUE_DEPTH-1:0] ended
 );
 
   // Handshakes
@@ -43,15 +50,35 @@ module tdm_qr_checker
     .data(recompute_data)
   );
 
-  tdm_stream_checker #(
-    .WIDTH($bits(tdm_qr_state_t))
-  ) u_out_stream (
-    .clk(clk),
-    .rst_n(rst_n),
-    .valid(out_valid),
-    .ready(out_ready),
-    .data(out_data)
-  );
+  // A flush withdraws the waiting result, so the result stream is checked here
+  a_out_held : assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready && !flush |=> out_valid && $stable(out_data))
+  else $error("result withdrawn or changed while stalled");
+
+  a_out_flushed : assert property (@(posedge clk) disable iff (!rst_n)
+    flush |=> !out_valid)
+  else $error("result still offered after a flush");
+
+  a_out_known : assert property (@(posedge clk) disable iff (!rst_n)
+    !$isunknown(out_valid) && !$isunknown(out_ready) && (!out_valid || !$isunknown(out_data)))
+  else $error("result stream is unknown");
+
+  a_out_reset : assert property (@(posedge clk)
+    !rst_n ##1 !rst_n |-> !(out_valid && out_ready))
+  else $error("result taken during reset");
+
+  // Replay list
+  a_list_bound : assert property (@(posedge clk) disable iff (!rst_n)
+    list_issued <= list_count && list_count <= 3'd4)
+  else $error("replay list holds %0d entries, %0d issued", $sampled(list_count), $sampled(list_issued));
+
+  a_commit_known : assert property (@(posedge clk) disable iff (!rst_n)
+    commit && !list_match |-> ended[commit_seq])
+  else $error("commit of a PRB that is not in the replay list");
+
+  a_flush_recompute : assert property (@(posedge clk) disable iff (!rst_n)
+    flush |-> recompute_valid && recompute_ready)
+  else $error("flush without a recompute");
 
   a_request_held : assert property (@(posedge clk) disable iff (!rst_n)
     chan_req && !chan_gnt |=> chan_req && $stable(chan_entry) && $stable(chan_addr))
@@ -135,5 +162,12 @@ bind tdm_qr tdm_qr_checker u_qr_checker (
   .out_ready(qr_o.ready),
   .out_data(out_data),
   .busy(ctl.busy),
-  .root_pending(root_pending)
+  .root_pending(root_pending),
+  .flush(pre.flush),
+  .commit(pre.commit),
+  .commit_seq(pre.commit_seq),
+  .list_match(list_match),
+  .list_count(list_count),
+  .list_issued(list_issued),
+  .ended(ctl.ended)
 );

@@ -7,6 +7,7 @@ module tdm_lll
   input  logic               rst_n,
   tdm_stream_if.dst          qr_i,
   tdm_state_wr_if.writer     state_wr,
+  tdm_pre_if.lll             pre,
   tdm_ctl_if.unit            ctl
 );
 
@@ -19,6 +20,7 @@ module tdm_lll
   logic held_valid;
   logic in_take;
   logic in_dead;
+  logic in_start;
   logic held_dead;
 
   // Engine
@@ -43,6 +45,9 @@ module tdm_lll
   // Writer
   logic writer_idle;
   logic writer_committed;
+  logic writer_commit_now;
+  logic [SEQ_W-1:0] writer_seq;
+  logic [PRB_W-1:0] writer_prb;
   tdm_state_hdr_t out_hdr;
 
   // Per-PRB cycle count, read by the testbench for the performance figures
@@ -58,12 +63,13 @@ module tdm_lll
   assign in_dead = ctl.ended[in_data.info.job.seq];
   assign held_dead = ctl.ended[held.info.job.seq];
   assign qr_i.ready = core_idle && !held_valid;
+  assign in_start = in_take && !in_dead && !pre.flush;
 
-  // Take the next PRB unless its job has ended
+  // Take the next PRB unless its job has ended or tdm_qr flushes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_valid <= 1'b0;
-    end else if (in_take && !in_dead) begin
+    end else if (in_start) begin
       held_valid <= 1'b1;
     end else if (result_take || core_abandon) begin
       held_valid <= 1'b0;
@@ -76,13 +82,13 @@ module tdm_lll
     end
   end
 
-  assign core_abandon = held_valid && held_dead;
-  assign result_take = held_valid && core_done && writer_idle && !held_dead;
+  assign core_abandon = pre.flush || (held_valid && held_dead);
+  assign result_take = held_valid && core_done && writer_idle && !held_dead && !pre.flush;
 
   tdm_lll_core u_core (
     .clk            (clk),
     .rst_n          (rst_n),
-    .start          (in_take && !in_dead),
+    .start          (in_start),
     .abandon        (core_abandon),
     .release_result (result_take),
     .enable         (in_data.info.job.lll_en && !in_data.info.flags.erased),
@@ -132,8 +138,12 @@ module tdm_lll
     .rcp_red_in (core_rcp_red),
     .t_in       (core_t),
     .ended      (ctl.ended),
+    .flush      (pre.flush),
     .idle       (writer_idle),
     .committed  (writer_committed),
+    .commit_now (writer_commit_now),
+    .entry_seq  (writer_seq),
+    .entry_prb  (writer_prb),
     .wr_valid   (state_wr.valid),
     .wr_addr    (state_wr.addr),
     .wr_data    (state_wr.data),
@@ -142,6 +152,11 @@ module tdm_lll
     .wr_drop    (state_wr.drop),
     .wr_ready   (state_wr.ready)
   );
+
+  // Report new entries to tdm_qr as they commit
+  assign pre.commit = writer_commit_now && !state_wr.redo;
+  assign pre.commit_seq = writer_seq;
+  assign pre.commit_prb = writer_prb;
 
   // Events, counters and status
   always_ff @(posedge clk) begin

@@ -20,9 +20,13 @@ module tdm_lll_writer
   input  tdm_rcp_t [MAX_LAYERS-1:0]                     rcp_red_in,
   input  tdm_cint_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0]    t_in,
   input  logic [JOB_QUEUE_DEPTH-1:0]                    ended,
+  input  logic                                          flush,
 
   output logic                                          idle,
   output logic                                          committed,
+  output logic                                          commit_now,
+  output logic [SEQ_W-1:0]                              entry_seq,
+  output logic [PRB_W-1:0]                              entry_prb,
 
   output logic                                          wr_valid,
   output logic [SADDR_W-1:0]                            wr_addr,
@@ -47,6 +51,7 @@ module tdm_lll_writer
   logic sent_any;
   logic dropping;
   logic [SEQ_W-1:0] seq;
+  logic [PRB_W-1:0] prb;
   logic killed;
   logic transferred;
   logic advance;
@@ -70,6 +75,7 @@ module tdm_lll_writer
       hdr_bits <= HDR_PAD'(hdr_in);
       erased <= erased_in;
       seq <= hdr_in.info.job.seq;
+      prb <= hdr_in.info.prb;
       r_q <= r_in;
       qh_q <= qh_in;
       s_q <= s_in;
@@ -147,12 +153,19 @@ module tdm_lll_writer
 
         WS_SEND: begin
           sent_any <= sent_any || transferred;
-          if (transferred && (wr_commit || wr_drop)) begin
+          if ((transferred && (wr_commit || wr_drop)) || (wr_drop && !wr_valid)) begin
             wr_valid <= 1'b0;
             wr_commit <= 1'b0;
             wr_drop <= 1'b0;
             committed <= wr_commit;
             state <= WS_IDLE;
+          end else if (flush) begin
+            // Withdraw any word and drop the entry without a word, because a full buffer may
+            // never be ready for it. The buffer takes a drop in any cycle.
+            dropping <= 1'b1;
+            wr_valid <= 1'b0;
+            wr_commit <= 1'b0;
+            wr_drop <= 1'b1;
           end else if (advance) begin
             if (killed || dropping) begin
               // Abandon the entry, with a drop word only if part of it reached the buffer
@@ -183,5 +196,8 @@ module tdm_lll_writer
   end
 
   assign idle = state == WS_IDLE;
+  assign commit_now = transferred && wr_commit;
+  assign entry_seq = seq;
+  assign entry_prb = prb;
 
 endmodule

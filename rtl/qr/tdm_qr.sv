@@ -9,6 +9,7 @@ module tdm_qr
   tdm_stream_if.dst        recompute_i,
   tdm_chan_rd_if.requester chan_rd,
   tdm_stream_if.src        qr_o,
+  tdm_pre_if.qr            pre,
   tdm_ctl_if.unit          ctl
 );
 
@@ -24,6 +25,9 @@ module tdm_qr
   localparam int unsigned RCP_BIAS = 14;
   localparam int unsigned DIAG_BASE = 30;
   localparam logic [NORM_W-1:0] NORM_FLOOR = 1 << 18;
+  localparam int unsigned LIST_DEPTH = 4;
+  localparam int unsigned LIST_W = $clog2(LIST_DEPTH);
+  localparam int unsigned LIST_COUNT_W = $clog2(LIST_DEPTH + 1);
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -78,8 +82,6 @@ module tdm_qr
   state_e state;
   tdm_prb_info_t info;
   logic redo;
-  logic resume_valid;
-  tdm_prb_info_t resume_info;
   logic parity_seen;
   logic rank_def;
   logic loaded;
@@ -123,11 +125,29 @@ module tdm_qr
   acc_t term_re;
   acc_t term_im;
 
+  // PRBs taken from prb_i whose entries are not committed yet, oldest first
+  tdm_prb_info_t list_info[LIST_DEPTH];
+  logic [LIST_DEPTH-1:0] list_dead;
+  logic [LIST_DEPTH-1:0] list_used;
+  logic [LIST_W-1:0] list_head;
+  logic [LIST_COUNT_W-1:0] list_count;
+  logic [LIST_COUNT_W-1:0] list_issued;
+  logic [LIST_W-1:0] list_next;
+  logic [LIST_W-1:0] list_tail;
+  logic [LIST_COUNT_W-1:0] list_pops;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic list_match;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic list_push;
+
   // Submodule links
   logic take;
   logic take_recompute;
-  logic take_resume;
+  logic take_replay;
+  logic take_new;
   tdm_prb_info_t taken;
+  logic taken_dead;
   logic abandon;
   logic finish_fire;
   logic erased;
@@ -172,20 +192,87 @@ module tdm_qr
   logic [NORM_W-1:0] norm_value;
   logic column_busy;
 
-  // Pick the next PRB, a recompute first
+  // Pick the next PRB, a recompute first, then the PRBs to redo, then new ones
+  assign list_next = list_head + LIST_W'(list_issued);
+  assign list_tail = list_head + LIST_W'(list_count);
   assign take_recompute = recompute_i.valid && recompute_i.ready;
-  assign take_resume = rst_n && (state == ST_IDLE) && !recompute_i.valid && resume_valid;
-  assign take = take_recompute || take_resume || (prb_i.valid && prb_i.ready);
+  assign take_replay = rst_n && (state == ST_IDLE) && !recompute_i.valid && (list_issued != list_count);
+  assign take_new = prb_i.valid && prb_i.ready;
+  assign take = take_recompute || take_replay || take_new;
   assign recompute_i.ready = rst_n && (state == ST_IDLE);
-  assign prb_i.ready = rst_n && (state == ST_IDLE) && !recompute_i.valid && !resume_valid;
+  assign prb_i.ready = rst_n && (state == ST_IDLE) && !recompute_i.valid && (list_issued == list_count)
+                       && (list_count != LIST_COUNT_W'(LIST_DEPTH));
 
   always_comb begin
     if (take_recompute) begin
       taken = recompute_data;
-    end else if (take_resume) begin
-      taken = resume_info;
+    end else if (take_replay) begin
+      taken = list_info[list_next];
     end else begin
       taken = prb_data;
+    end
+  end
+
+  assign taken_dead = ctl.ended[taken.job.seq] || (take_replay && list_dead[list_next]);
+
+  // A recompute drops every result that has no state slot yet, here and in tdm_lll
+  assign pre.flush = take_recompute;
+  assign list_push = take_new && !ctl.ended[prb_data.job.seq];
+
+  // Leave the list on commit, or at the head once the job has ended
+  always_comb begin
+    logic [LIST_W-1:0] slot;
+    list_pops = '0;
+    list_match = 1'b0;
+    if (list_count != '0 && list_dead[list_head]) begin
+      list_pops = LIST_COUNT_W'(1);
+    end
+    for (int offset = LIST_DEPTH - 1; offset >= 0; offset--) begin
+      slot = list_head + LIST_W'(offset);
+      if (pre.commit && LIST_COUNT_W'(offset) < list_issued && list_info[slot].job.seq == pre.commit_seq
+          && list_info[slot].prb == pre.commit_prb) begin
+        list_pops = LIST_COUNT_W'(offset + 1);
+        list_match = 1'b1;
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < LIST_DEPTH; slot++) begin : g_list_used
+    logic [LIST_W-1:0] offset;
+    assign offset = LIST_W'(slot) - list_head;
+    assign list_used[slot] = (LIST_COUNT_W'(offset) < list_count);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      list_head <= '0;
+      list_count <= '0;
+      list_issued <= '0;
+      list_dead <= '0;
+    end else begin
+      list_head <= list_head + LIST_W'(list_pops);
+      list_count <= list_count - list_pops + LIST_COUNT_W'(list_push);
+
+      // A dead head may leave in the cycle it is taken again, so the take then counts for nothing
+      if (pre.flush || list_pops > list_issued) begin
+        list_issued <= '0;
+      end else begin
+        list_issued <= list_issued - list_pops + LIST_COUNT_W'(take_replay) + LIST_COUNT_W'(list_push);
+      end
+
+      for (int slot = 0; slot < LIST_DEPTH; slot++) begin
+        if (list_push && list_tail == LIST_W'(slot)) begin
+          list_dead[slot] <= 1'b0;
+        end else if (list_used[slot] && ctl.ended[list_info[slot].job.seq]) begin
+          list_dead[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (list_push) begin
+      list_info[list_tail] <= prb_data;
     end
   end
 
@@ -195,7 +282,7 @@ module tdm_qr
   assign erased = info.flags.erased || parity_seen;
   assign finish_fire = (state == ST_FINISH) && !abandon && (!out_valid || qr_o.ready);
   assign clear = abandon || take;
-  assign load_start = take && !ctl.ended[taken.job.seq] && !taken.flags.erased;
+  assign load_start = take && !taken_dead && !taken.flags.erased;
 
   for (genvar col = 0; col < MAX_LAYERS; col++) begin : g_layer_mask
     assign layer_mask[col] = (LAYER_W'(col) < info.job.layers);
@@ -206,7 +293,6 @@ module tdm_qr
     if (!rst_n) begin
       state <= ST_IDLE;
       redo <= 1'b0;
-      resume_valid <= 1'b0;
       parity_seen <= 1'b0;
       rank_def <= 1'b0;
       loaded <= 1'b0;
@@ -225,10 +311,7 @@ module tdm_qr
         step <= '0;
         norm_index <= '0;
         picked <= '0;
-        if (take_resume) begin
-          resume_valid <= 1'b0;
-        end
-        if (ctl.ended[taken.job.seq]) begin
+        if (taken_dead) begin
           state <= ST_IDLE;
         end else if (taken.flags.erased) begin
           state <= ST_FINISH;
@@ -236,9 +319,6 @@ module tdm_qr
           state <= ST_LOAD;
         end
       end else if (abandon) begin
-        if (!ctl.ended[info.job.seq]) begin
-          resume_valid <= 1'b1;
-        end
         state <= ST_DRAIN;
       end else begin
         if (load_parity) begin
@@ -320,9 +400,6 @@ module tdm_qr
   always_ff @(posedge clk) begin
     if (take) begin
       info <= taken;
-    end
-    if (abandon && !ctl.ended[info.job.seq]) begin
-      resume_info <= info;
     end
   end
 
@@ -600,7 +677,7 @@ module tdm_qr
       out_valid <= 1'b0;
     end else if (finish_fire) begin
       out_valid <= 1'b1;
-    end else if (qr_o.ready) begin
+    end else if (qr_o.ready || pre.flush) begin
       out_valid <= 1'b0;
     end
   end
@@ -631,6 +708,6 @@ module tdm_qr
     ctl.event_info <= {info.job.tag, info.prb};
   end
 
-  assign ctl.busy = (state != ST_IDLE) || out_valid || resume_valid;
+  assign ctl.busy = (state != ST_IDLE) || out_valid || (list_issued != list_count);
 
 endmodule

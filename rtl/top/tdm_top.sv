@@ -62,6 +62,7 @@ module tdm_top
   tdm_chan_rd_if chan_rd_link ();
   tdm_state_wr_if state_wr_link ();
   tdm_state_rd_if state_rd_link ();
+  tdm_pre_if pre_link ();
   tdm_bank_load_if llr_load_link ();
 
   // Control sidebands
@@ -135,6 +136,7 @@ module tdm_top
     .recompute_i (recompute_link),
     .chan_rd     (chan_rd_link),
     .qr_o        (qr_link),
+    .pre         (pre_link),
     .ctl         (qr_ctl)
   );
 
@@ -143,6 +145,7 @@ module tdm_top
     .rst_n    (rst_n),
     .qr_i     (qr_link),
     .state_wr (state_wr_link),
+    .pre      (pre_link),
     .ctl      (lll_ctl)
   );
 

@@ -18,6 +18,11 @@ module tdm_lll_tb_top
   output logic                          wr_drop,
   input  logic                          wr_ready,
 
+  input  logic                          flush,
+  output logic                          commit,
+  output logic [SEQ_W-1:0]              commit_seq,
+  output logic [PRB_W-1:0]              commit_prb,
+
   input  logic [JOB_QUEUE_DEPTH-1:0]    ended,
   input  logic                          abort_pulse,
   output logic [NUM_EVENTS-1:0]         event_hit,
@@ -32,6 +37,7 @@ module tdm_lll_tb_top
 
   tdm_stream_if #(.T(tdm_qr_state_t)) qr_link ();
   tdm_state_wr_if state_wr_link ();
+  tdm_pre_if pre_link ();
   tdm_ctl_if ctl_link ();
 
   assign qr_link.valid = qr_valid;
@@ -45,6 +51,11 @@ module tdm_lll_tb_top
   assign wr_redo = state_wr_link.redo;
   assign wr_drop = state_wr_link.drop;
   assign state_wr_link.ready = wr_ready;
+
+  assign pre_link.flush = flush;
+  assign commit = pre_link.commit;
+  assign commit_seq = pre_link.commit_seq;
+  assign commit_prb = pre_link.commit_prb;
 
   assign ctl_link.cfg = '0;
   assign ctl_link.abort = abort_pulse;
@@ -62,6 +73,7 @@ module tdm_lll_tb_top
     .rst_n    (rst_n),
     .qr_i     (qr_link),
     .state_wr (state_wr_link),
+    .pre      (pre_link),
     .ctl      (ctl_link)
   );
 

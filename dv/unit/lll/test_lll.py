@@ -84,6 +84,7 @@ class Bench:
         dut.wr_ready.value = 0
         dut.ended.value = 0
         dut.abort_pulse.value = 0
+        dut.flush.value = 0
         await ClockCycles(dut.clk, 4)
         dut.rst_n.value = 1
         cocotb.start_soon(self.monitor())

@@ -21,6 +21,8 @@ module tdm_qr_tb_top
   output logic                          qr_valid,
   input  logic                          qr_ready,
   output logic [$bits(tdm_qr_state_t)-1:0] qr_data,
+  input  logic                          auto_commit,
+  output logic                          flush,
   input  logic [JOB_QUEUE_DEPTH-1:0]    ended,
   output logic [NUM_EVENTS-1:0]         event_hit,
   output logic [TAG_W+PRB_W-1:0]        event_info,
@@ -32,6 +34,7 @@ module tdm_qr_tb_top
   tdm_stream_if #(.T(tdm_prb_info_t)) recompute_link ();
   tdm_stream_if #(.T(tdm_qr_state_t)) qr_link ();
   tdm_chan_rd_if chan_rd ();
+  tdm_pre_if pre ();
   tdm_ctl_if ctl ();
 
   // Input streams
@@ -56,6 +59,17 @@ module tdm_qr_tb_top
   assign qr_data = qr_link.data;
   assign qr_link.ready = qr_ready;
 
+  // Every result taken counts as committed, as if tdm_lll wrote it at once
+  /* verilator lint_off UNUSEDSIGNAL */
+  tdm_qr_state_t sent;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign sent = tdm_qr_state_t'(qr_link.data);
+  assign pre.commit = auto_commit && qr_link.valid && qr_link.ready && !sent.info.recompute;
+  assign pre.commit_seq = sent.info.job.seq;
+  assign pre.commit_prb = sent.info.prb;
+  assign flush = pre.flush;
+
   // Control sideband
   assign ctl.cfg = '0;
   assign ctl.abort = 1'b0;
@@ -75,6 +89,7 @@ module tdm_qr_tb_top
     .recompute_i(recompute_link),
     .chan_rd(chan_rd),
     .qr_o(qr_link),
+    .pre(pre),
     .ctl(ctl)
   );
 

@@ -189,6 +189,7 @@ class Bench:
         for name in ("prb_valid", "prb_data", "recompute_valid", "recompute_data", "chan_gnt",
                      "chan_rvalid", "chan_rdata", "chan_perr", "qr_ready", "ended"):
             getattr(dut, name).value = 0
+        dut.auto_commit.value = 1
         dut.rst_n.value = 0
         await ClockCycles(dut.clk, 4)
         dut.rst_n.value = 1
