@@ -256,6 +256,7 @@ package tdm_pkg;
     logic first_of_job;
     logic last_of_job;
     logic erased;
+    logic no_state;
     logic marker;
     logic tightened;
     logic watchdog;
