@@ -18,7 +18,7 @@ CFG = [
 
 RE_FLAGS = [
     ("first_of_prb", 1), ("last_of_prb", 1), ("first_of_job", 1), ("last_of_job", 1),
-    ("erased", 1), ("marker", 1), ("tightened", 1), ("watchdog", 1), ("bank", 1),
+    ("erased", 1), ("no_state", 1), ("marker", 1), ("tightened", 1), ("watchdog", 1), ("bank", 1),
 ]
 
 PRB_FLAGS = [("prb_erased", 1), ("rank_def", 1), ("capped", 1), ("recomputed", 1)]
