@@ -124,3 +124,42 @@ test-list:
 
 clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test
+
+# ------------------------------------------------------------------------------------------------
+# Synthesis
+# ------------------------------------------------------------------------------------------------
+
+SYNTH := tools/synth.sh
+SYNTH_REPORT := syn/report.py
+SYNTH_SDC := syn/tdm_top.sdc
+SYNTH_BUILD := $(BUILD)/syn
+SYNTH_THREADS ?= $(if $(TOP_PRESENT),$(JOBS),2)
+
+# The whole top once every unit exists, else every unit on its own. The search stages stand in for
+# the search unit until it exists.
+SYNTH_STAGES := $(if $(filter search,$(MISSING_UNITS)),$(if $(wildcard rtl/search/tdm_search_pipe.f),search_pipe))
+SYNTH_RUNS := $(if $(TOP_PRESENT),tdm_top,$(PRESENT_UNITS) $(SYNTH_STAGES))
+
+synth_top = $(if $(filter tdm_top,$(1)),tdm_top,$(if $(filter search_pipe,$(1)),tdm_search_pipe_tb_top,$(call check_top,tdm_$(1))))
+synth_files = $(if $(filter tdm_top,$(1)),-f rtl/tdm_top.f,$(if $(filter search_pipe,$(1)),$(BASE_FILES) $(COMMON_FILES) -f rtl/search/tdm_search_pipe.f dv/unit/stages/tdm_search_pipe_tb_top.sv,$(call shipped_files,tdm_$(1))))
+synth_groups = $(if $(filter tdm_top,$(1)),$(foreach unit,$(UNITS),--group '$(unit):tdm_$(unit):u_$(unit)/*'),--group '$(1):tdm_$(1):')
+
+.PHONY: synth synth-run $(addprefix synth-,$(SYNTH_RUNS))
+
+synth:
+	@echo "synthesis: $(SYNTH_RUNS)"
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) synth-run || status=1; \
+	mkdir -p $(SYNTH_BUILD); \
+	python3 $(SYNTH_REPORT) $(addprefix $(SYNTH_BUILD)/,$(SYNTH_RUNS)) > $(SYNTH_BUILD)/summary.txt || status=1; \
+	cat $(SYNTH_BUILD)/summary.txt; \
+	exit $$status
+
+synth-run: $(addprefix synth-,$(SYNTH_RUNS))
+
+define synth_rule
+synth-$(1):
+	@$(SYNTH) --top $(call synth_top,$(1)) --out $(SYNTH_BUILD)/$(1) --sdc $(SYNTH_SDC) --define $(MACRO_DEFINE) \
+	  --models $(MACRO_MODELS) --threads $(SYNTH_THREADS) $(call synth_groups,$(1)) -- $(call synth_files,$(1))
+endef
+$(foreach run,$(SYNTH_RUNS),$(eval $(call synth_rule,$(run))))
