@@ -476,10 +476,19 @@ class TopEnv:
                 last_progress = self.cycle
                 self.transfers += int(moved)
             elif self.cycle - last_progress > self.stall_limit:
-                raise CheckError(f"no stream transfer for {self.stall_limit} cycles at cycle {self.cycle} "
-                                 f"with {len(self.scoreboard.queue)} REs still expected")
+                await self._report_stall()
             if self.max_cycles and self.cycle > self.max_cycles:
                 raise CheckError(f"cycle limit {self.max_cycles} reached")
+
+    async def _report_stall(self):
+        """Read the status registers of a block that stopped moving, then fail."""
+        status = await self.status()
+        events = [await self.read(regs.event_count(k)) for k in range(regs.EV_CLASSES)]
+        busy = [await self.read(address) for address in (regs.PERF_QR_PRBS, regs.PERF_LLL_PRBS,
+                                                         regs.PERF_RES_OUT)]
+        raise CheckError(f"no stream transfer for {self.stall_limit} cycles at cycle {self.cycle} "
+                         f"with {len(self.scoreboard.queue)} REs still expected, STATUS {status}, "
+                         f"event counts {events}, PRBs done by QR and LLL and REs out {busy}")
 
     def idle_expected(self):
         return not self.scoreboard.queue and self.ch_source.empty() and self.re_source.empty()
