@@ -97,12 +97,19 @@ Framing details
 
 The interface document leaves some choices to the design. You can rely on the following:
 
-* A start-of-job beat with an unknown tag starts the oldest unstarted job. The beat's PRB is then
-  taken by its number, as for any first PRB, and is erased. The stream drains to the next ``sop``.
+* A start-of-job beat whose tag the stream may not start never starts a job. Inside a job, the
+  stream drains to the next ``sop`` and stays in the job, so the PRB that the beat opened is
+  missing and is erased when the next PRB arrives. Where a job is expected, the stream drains in
+  the same way.
 * On the RE stream, a start-of-job beat waits while the started-job FIFO is empty and a job is
   queued, because the channel stream will start one. With no job queued at all, it is discarded.
-* A later queued job, for the RE stream, is one in the started-job FIFO behind its head or one
-  still in the job queue.
+* A later job, for the RE stream, is one in the started-job FIFO behind its head or one still in
+  the job queue. Such a beat ends the current job and erases the jobs ahead of it at once, and the
+  tagged job then starts as soon as the channel stream has started it. Waiting inside the current
+  job instead could block the channel stream, whose buffers are freed only as the RE stream
+  moves on.
+* The channel stream holds a start-of-job beat while the queue offers no job during an abort, as
+  long as the queue is not empty.
 * Every failed check raises ``EV_FRAMING_CH`` or ``EV_FRAMING_RE`` once per beat, with
   ``event_info`` set to the job tag and the PRB number. A beat that fails two checks, for
   example a start-of-job beat inside a PRB, raises one event.
@@ -155,8 +162,10 @@ rules in the interface document.
        stream running ahead into later jobs (DR-03)
    * - ``ingest_framing_ch``, ``ingest_framing_re``
      - early and missing ``tlast``, a dropped beat, a repeated and a skipped PRB number, an unknown
-       tag, a start of job in mid-job, a later job's tag and a stray ``sop`` on each stream
-       (DR-06, DR-07, and a bad start-of-job beat that must not block the queue)
+       tag on a job's first beat, a start of job in mid-job with the next job's tag, with a later
+       job's tag, with an unknown tag and with the current job's tag, a later job's tag on a job's
+       first beat and a stray ``sop`` on each stream (DR-06, DR-07, and a bad start-of-job beat
+       that must not block the queue)
    * - ``ingest_errors``
      - parity injection into both buffers, reads that meet stream writes on their bank, abort with
        the streams in different jobs (DR-09), reset in mid-traffic with a beat taken in the first

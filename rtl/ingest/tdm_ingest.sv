@@ -42,6 +42,8 @@ module tdm_ingest
   // Channel framing
   logic [TAG_W-1:0] ch_tag;
   logic ch_later;
+  logic ch_queue_match;
+  logic ch_head_valid;
   logic ch_pop;
   logic ch_cmd_valid;
   logic ch_cmd_ready;
@@ -64,6 +66,7 @@ module tdm_ingest
   logic [TAG_W-1:0] re_tag;
   logic re_later;
   logic re_queue_match;
+  logic re_start_match;
   logic re_pop;
   logic re_cmd_valid;
   logic re_cmd_ready;
@@ -123,13 +126,17 @@ module tdm_ingest
   assign s_axis_ch_tready = ch_in_ready && rst_n;
   assign s_axis_re_tready = re_in_ready && rst_n;
 
-  // Later queued jobs, as seen by each stream
+  // Queued jobs that each stream may start
   always_comb begin
     ch_later = 1'b0;
+    ch_queue_match = 1'b0;
     re_queue_match = 1'b0;
     for (int unsigned index = 0; index < JOB_QUEUE_DEPTH; index++) begin
-      if (ctl.queue_valid[index] && ctl.queue_tag[index] == ch_tag && index != 0) begin
-        ch_later = 1'b1;
+      if (ctl.queue_valid[index] && ctl.queue_tag[index] == ch_tag) begin
+        ch_queue_match = 1'b1;
+        if (index != 0) begin
+          ch_later = 1'b1;
+        end
       end
       if (ctl.queue_valid[index] && ctl.queue_tag[index] == re_tag) begin
         re_queue_match = 1'b1;
@@ -137,7 +144,12 @@ module tdm_ingest
     end
   end
 
+  // A job still queued is a later job for the RE stream, because the channel stream starts it first
   assign re_later = jobs_later || re_queue_match;
+  assign re_start_match = re_later || (jobs_valid && jobs_head.tag == re_tag);
+
+  // The queue offers no job while an abort takes effect, so a start waits for it
+  assign ch_head_valid = job_i.valid && !jobs_full;
 
   // Channel stream
   tdm_ingest_frame #(
@@ -149,10 +161,11 @@ module tdm_ingest
       .beat_ready(ch_beat_ready),
       .beat(ch_beat),
       .beat_tag(ch_tag),
-      .head_valid(job_i.valid && !jobs_full),
-      .head_pending(job_i.valid && jobs_full),
+      .head_valid(ch_head_valid),
+      .head_pending(ctl.queue_valid[0] && !ch_head_valid),
       .head_job(job_i.data),
       .later_match(ch_later),
+      .start_match(ch_queue_match),
       .head_pop(ch_pop),
       .hold(1'b0),
       .abort(ctl.abort),
@@ -226,6 +239,7 @@ module tdm_ingest
       .head_pending(!jobs_valid && ctl.queue_valid[0]),
       .head_job(jobs_head),
       .later_match(re_later),
+      .start_match(re_start_match),
       .head_pop(re_pop),
       .hold(cleanup),
       .abort(ctl.abort),

@@ -19,6 +19,7 @@ module tdm_ingest_frame
     input  logic     head_pending,
     input  tdm_job_t head_job,
     input  logic     later_match,
+    input  logic     start_match,
     output logic     head_pop,
     input  logic     hold,
     input  logic     abort,
@@ -66,8 +67,6 @@ module tdm_ingest_frame
   logic hunt_next;
   logic first_pending;
   logic first_pending_next;
-  logic bad_start;
-  logic bad_start_next;
   logic beat_logged;
   logic fault;
 
@@ -98,7 +97,6 @@ module tdm_ingest_frame
     beat_count_next = beat_count;
     hunt_next = hunt;
     first_pending_next = first_pending;
-    bad_start_next = bad_start;
 
     beat_ready = 1'b0;
     head_pop = 1'b0;
@@ -118,7 +116,6 @@ module tdm_ingest_frame
       job_active_next = 1'b0;
       hunt_next = 1'b1;
       first_pending_next = 1'b0;
-      bad_start_next = 1'b0;
     end else if (beat_valid) begin
       case (state)
         ST_WAIT_JOB: begin
@@ -157,16 +154,10 @@ module tdm_ingest_frame
             cmd_last = 1'b1;
             head_pop = cmd_ready;
           end else begin
-            // Unknown tag: start the oldest job anyway and erase this PRB
+            // A tag this stream may not start
             fault = 1'b1;
-            head_pop = 1'b1;
-            job_next = head_job;
-            job_active_next = 1'b1;
-            last_prb_next = head_last;
-            next_prb_next = head_job.first_prb;
-            first_pending_next = 1'b1;
-            bad_start_next = 1'b1;
-            state_next = ST_WAIT_PRB;
+            beat_ready = 1'b1;
+            state_next = ST_DRAIN;
           end
         end
 
@@ -175,8 +166,8 @@ module tdm_ingest_frame
             fault = 1'b1;
             beat_ready = 1'b1;
             state_next = ST_DRAIN;
-          end else if (soj && !first_pending) begin
-            // Start of job in mid-job: erase the rest of this job, then check the beat again
+          end else if (soj && !first_pending && start_match) begin
+            // Erase the rest of this job, then check the beat again as a job start
             fault = 1'b1;
             cmd_valid = 1'b1;
             cmd_kind = CMD_FILL;
@@ -188,31 +179,25 @@ module tdm_ingest_frame
               job_active_next = 1'b0;
               state_next = ST_WAIT_JOB;
             end
+          end else if (soj && !first_pending) begin
+            // Stray start of job: stay in this job and drain its PRB
+            fault = 1'b1;
+            beat_ready = 1'b1;
+            state_next = ST_DRAIN;
           end else if (beat_prb == next_prb) begin
             cmd_valid = 1'b1;
+            cmd_kind = CMD_OPEN;
             cmd_prb = beat_prb;
             cmd_prb_end = beat_prb;
             cmd_first = (beat_prb == job.first_prb);
             cmd_last = (beat_prb == last_prb);
             cmd_beat = '0;
-            if (bad_start) begin
-              cmd_kind = CMD_FILL;
-            end else begin
-              cmd_kind = CMD_OPEN;
-            end
             if (cmd_ready) begin
               beat_ready = 1'b1;
               first_pending_next = 1'b0;
-              bad_start_next = 1'b0;
-              if (bad_start) begin
-                next_prb_next = beat_prb + PRB_W'(1);
-                job_active_next = !ends_job(beat_prb, last_prb);
-                state_next = ST_DRAIN;
-              end else begin
-                cur_prb_next = beat_prb;
-                beat_count_next = BEAT_W'(1);
-                state_next = ST_PRB;
-              end
+              cur_prb_next = beat_prb;
+              beat_count_next = BEAT_W'(1);
+              state_next = ST_PRB;
             end
           end else if (beat_prb > next_prb && beat_prb <= last_prb) begin
             // Skipped PRBs are erased as missing, then the beat is taken
@@ -230,7 +215,6 @@ module tdm_ingest_frame
             fault = 1'b1;
             beat_ready = 1'b1;
             first_pending_next = 1'b0;
-            bad_start_next = 1'b0;
             state_next = ST_DRAIN;
           end
         end
@@ -293,14 +277,12 @@ module tdm_ingest_frame
       job_active <= 1'b0;
       hunt <= 1'b0;
       first_pending <= 1'b0;
-      bad_start <= 1'b0;
       beat_logged <= 1'b0;
     end else begin
       state <= state_next;
       job_active <= job_active_next;
       hunt <= hunt_next;
       first_pending <= first_pending_next;
-      bad_start <= bad_start_next;
       beat_logged <= !abort && !beat_ready && (beat_logged || fault);
     end
   end

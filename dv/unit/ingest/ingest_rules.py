@@ -215,14 +215,18 @@ def apply_rules(jobs, beats, beats_per_prb):
             draining = True
             continue
 
-        # A start of job ends the running job, with the rest of it erased
+        # A start of a job this stream may start ends the running job, with the rest of it erased.
+        # Any other start of job is a stray beat, and the running job goes on.
+        startable = any(waiting.tag == beat.tag for waiting in pending)
         if beat.soj and job is not None:
             result.errors += 1
+            if not startable:
+                draining = True
+                continue
             for prb in range(expected, job.last_prb + 1):
                 emit(prb, None)
             job = None
 
-        erase_this = False
         if job is None:
             if not beat.soj:
                 result.errors += 1
@@ -232,13 +236,13 @@ def apply_rules(jobs, beats, beats_per_prb):
                 continue
             if beat.tag != pending[0].tag:
                 result.errors += 1
-                if any(later.tag == beat.tag for later in pending[1:]):
-                    while pending[0].tag != beat.tag:
-                        job = pending.pop(0)
-                        for prb in range(job.first_prb, job.last_prb + 1):
-                            emit(prb, None)
-                else:
-                    erase_this = True
+                if not startable:
+                    draining = True
+                    continue
+                while pending[0].tag != beat.tag:
+                    job = pending.pop(0)
+                    for prb in range(job.first_prb, job.last_prb + 1):
+                        emit(prb, None)
             job = pending.pop(0)
             expected = job.first_prb
 
@@ -251,12 +255,6 @@ def apply_rules(jobs, beats, beats_per_prb):
             result.errors += 1
             for prb in range(expected, beat.prb):
                 emit(prb, None)
-        if erase_this:
-            emit(beat.prb, None)
-            expected = beat.prb + 1
-            end_if_done()
-            draining = True
-            continue
         current = beat.prb
         current_words = [beat.data]
         if beats_per_prb == 1:

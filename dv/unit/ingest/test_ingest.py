@@ -400,6 +400,16 @@ def corrupt(kind, rng, jobs, beats_per_prb):
             elif target and kind == "stray_sop":
                 chunk[beats_per_prb // 2].sop = 1
                 chunk[beats_per_prb // 2].prb = prb + 1
+            elif target and kind == "stray_soj_unknown":
+                chunk[0].soj = 1
+                chunk[0].tag = 0xEE
+            elif target and kind == "stray_soj_current":
+                chunk[0].soj = 1
+                chunk[0].tag = job.tag
+            elif target and kind == "soj_later":
+                chunk[0].soj = 1
+                chunk[0].tag = jobs[3].tag
+                chunk[0].prb = jobs[3].first_prb
             beats.extend(chunk)
     # A missing tlast must still end the stream with tlast
     if not beats[-1].last:
@@ -408,7 +418,15 @@ def corrupt(kind, rng, jobs, beats_per_prb):
 
 
 FAULTS = ["early_tlast", "missing_tlast", "dropped_beat", "wrong_prb", "skipped_prb", "wrong_tag",
-          "soj_mid_job", "job_ahead", "stray_sop"]
+          "soj_mid_job", "job_ahead", "stray_sop", "stray_soj_unknown", "stray_soj_current", "soj_later"]
+
+# Erased PRBs of the faulty stream as (tag, PRB), written out by hand for the start-of-job cases
+ERASED_BY_HAND = {
+    "wrong_tag": {(0x41, 20), (0x41, 21), (0x41, 22)},
+    "stray_soj_unknown": {(0x41, 21)},
+    "stray_soj_current": {(0x41, 21)},
+    "soj_later": {(0x41, 21), (0x41, 22), (0x42, 50), (0x42, 51)},
+}
 
 
 async def framing_case(dut, stream, kind, seed):
@@ -437,6 +455,15 @@ async def framing_case(dut, stream, kind, seed):
     ev_clean = EV_FRAMING_RE if stream == "ch" else EV_FRAMING_CH
     assert env.events[ev_faulty] > 0, "no framing event logged"
     assert env.events[ev_clean] == 0, "framing event on the clean stream"
+    if kind in ERASED_BY_HAND:
+        if stream == "ch":
+            units = [(record["tag"], record["prb"], record["erased"]) for record in env.records]
+        else:
+            units = [(token["tag"], token["prb"], token["erased"]) for token in env.tokens]
+        erased = {(tag, prb) for tag, prb, flag in units if flag}
+        assert erased == ERASED_BY_HAND[kind], (f"erased PRBs {sorted(erased)}, "
+                                                f"expected {sorted(ERASED_BY_HAND[kind])}")
+        assert {tag for tag, _, _ in units} == {job.tag for job in jobs}, "a job never left the stream"
     dut._log.info("%s on the %s stream: %d/%d PRBs erased (ch/re), %d events, outputs match", kind, stream,
                   erased_ch, erased_re, env.events[ev_faulty])
 
