@@ -130,3 +130,26 @@ async def test_abort_under_backpressure(dut):
         follow = random_job(rng, layers=5, prb_count=1, tag=120 + flush, lll_en=1, adaptive_en=1)
         await env.run_job(make_stimulus(follow, rng.getrandbits(32), ebn0_db=20.0))
     await env.finish()
+
+
+@cocotb.test()
+async def test_settings(dut):
+    env = await setup(dut, 75, input_gaps=0.1, backpressure=0.2)
+    rng = random.Random(75)
+    cases = (
+        ("stage watchdog", {"watchdog_limit": 1}, dict(layers=8, mods=(3,) * 8, m=8)),
+        ("LLR clip", {"watchdog_limit": 8, "llr_clip": 40}, dict(layers=4, m=8, llr_scale=200)),
+        ("backlog watermark", {"llr_clip": 127, "watermark": 0, "re_interval": 256, "tight_shift": 3},
+         dict(layers=6, mods=(2,) * 8, m=8, adaptive_en=1, c=64)),
+    )
+    for index, (name, settings, fields) in enumerate(cases):
+        await env.configure(**settings)
+        job = random_job(rng, prb_count=1, tag=130 + index, lll_en=1, **fields)
+        job_expect = await env.run_job(make_stimulus(job, 7500 + index, ebn0_db=14.0))
+        dut._log.info("%s: %d REs checked, %d tightened", name, job_expect.seen, job_expect.tightened)
+    watchdog = await env.read(regs.event_count(regs.EV_WATCHDOG))
+    tightened = await env.read(regs.event_count(regs.EV_TIGHTENED))
+    dut._log.info("WATCHDOG events %d, TIGHTENED events %d", watchdog, tightened)
+    if not watchdog or not tightened:
+        raise CheckError(f"settings run without watchdog ({watchdog}) or tightened ({tightened}) events")
+    await env.finish()
