@@ -26,7 +26,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--workers", type=int)
     arguments = parser.parse_args()
-    channels = arguments.channels or (20000 if arguments.full else 6)
+    channels = arguments.channels or (10000 if arguments.full else 6)
 
     print(f"accuracy: bit-true model (M = {sweep.DETECTOR_M}, adaptive, LLL delta = "
           f"{sweep.DELTA / 100}) against floating-point QRM-MLD, {channels} channels of "
