@@ -1,0 +1,190 @@
+Top-level test plan
+===================
+
+The top-level testbench drives ``tdm_top`` through its flat ports and checks every output
+beat against the bit-true reference model. It is a cocotb testbench in ``dv/top`` and runs on
+the simulator with the bound checkers of ``rtl/tdm_sim.f``.
+
+Testbench
+---------
+
+The environment (``dv/top/tdm_top_env.py``) contains the following parts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - part
+     - behaviour
+   * - register layer
+     - ``dv/top/tdm_regs.py`` reads every address, field and code from ``include/tdm_regs.h``, so
+       the header is the only copy of the register map in the testbench.
+   * - register port
+     - a cocotbext-axi ``AxiLiteMaster``. Every response must be OKAY.
+   * - job driver
+     - writes ``DESC0`` to ``DESC3`` and ``PUSH``, checks ``PUSH_RESULT`` (reason, sequence
+       number, tag and push count), then queues the channel and RE beats of every PRB, built by
+       the model's beat builders, on two ``AxiStreamSource`` instances with random pause patterns.
+   * - monitor
+     - an ``AxiStreamSink`` with random backpressure. Each packet (one PRB, or the part of a PRB
+       that an abort left) is split into REs at ``tuser`` bit 0.
+   * - scoreboard
+     - takes the expected REs of every job in order and checks each RE once: every LLR byte, the
+       zero bytes past the LLRs, ``tkeep``, every defined ``tuser`` bit on every beat and
+       ``tlast`` on the last RE of every PRB. It then checks every completion record field.
+   * - progress watchdog
+     - fails the test when no stream moves for 30,000 cycles while work is expected, and then
+       reports ``STATUS``, the event counters and the performance counters.
+
+The expected LLRs come from ``tdm_model.bittrue``. The tightened flag (``tuser`` bit 2)
+depends on timing, so the scoreboard takes it from the output and has the model detect that
+RE with the tightened expansion constant. Every other flag is checked exactly. Unused
+channel columns and the modulation codes of unused layers carry random values, which the
+block must ignore.
+
+An aborted job is checked in the same way, except that an RE may leave erased with the
+aborted flag. The REs that leave must be a prefix of the job in order, and the PRB flags and
+the last-of-job flag of an aborted RE are not checked. The record must then report the REs
+that left.
+
+Running the tests
+-----------------
+
+The tests are registered in ``dv/top/tests.toml``. You run them with
+``make test TESTS='top_*'``. Each one takes under two minutes, and the whole set runs in a few
+minutes on 8 cores. Every test uses a fixed seed and logs each job, each record and its
+figures as it runs.
+
+The throughput target runs outside CI, because a full carrier takes about 15 minutes of
+simulation:
+
+.. code-block:: sh
+
+   python3 dv/top/throughput.py            # full 273-PRB job
+   python3 dv/top/throughput.py --prbs 6   # short check of the script
+
+It prints the cycles per vector, the busy cycles per PRB of tdm_qr and tdm_lll from the
+performance counters, and the count of tightened REs, and fails when a target is missed.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 25 10
+
+   * - test
+     - what it covers
+     - cover points
+     - findings
+   * - ``top_fixed_1_2`` to ``top_fixed_7_8``
+     - LLL off and fixed expansion, every layer count with every modulation on all layers, one
+       or two PRBs each, random M, C, scale and PRB range
+     - 1 to 8 layers x 4 modulations, input gaps, output backpressure, 1 to 4 output beats per RE
+     - DR-11
+   * - ``top_mixed``
+     - QPSK and 256QAM layers with orthonormal columns of one norm, so that sorting swaps them,
+       then random mixes on 3, 5 and 8 layers
+     - sorted order differs from layer order
+     - DR-01
+   * - ``top_py3gpp``
+     - one layer on antenna 0 at 30 dB, symbols mapped by py3gpp, every LLR sign compared with
+       the py3gpp demodulator (QPSK and 16QAM) or with the nearest point of the py3gpp
+       constellation (64QAM and 256QAM)
+     - 4 modulations, byte order of the bits
+     -
+   * - ``top_lll_8x8``
+     - LLL and adaptive expansion at 8x8 64QAM 23 dB with the model's operating C, M = 8 and
+       M = 1
+     - LLL swaps, adaptive child counts
+     -
+   * - ``top_lll_points``
+     - 4x4 16QAM 21 dB, 4x4 QPSK 16 dB and 8x8 16QAM 18 dB
+     - M = 1, 4 and 8
+     -
+   * - ``top_lll_random``
+     - random jobs with LLL and adaptive expansion, heavy gaps and backpressure
+     - swap caps 1, 3 and 255
+     -
+   * - ``top_back_to_back``
+     - four jobs with different parameters pushed and streamed at once, RE stream slowed
+     - channel stream in a later job than the RE stream
+     - DR-03, DR-11
+   * - ``top_queue_ring``
+     - 16 queued jobs and a rejected 17th push, 16 unread records and a rejected push, then the
+       records read and a new job run
+     - ``QUEUE_FULL``, ``RING_FULL``
+     - DR-04
+   * - ``top_descriptors``
+     - every descriptor check once, two that fail together, the log entry and counter of every
+       rejection, the 273-PRB job accepted and flushed, PRB 272 run
+     - rejection codes 3 to 9, flush record with zero counts
+     - DR-05
+   * - ``top_reset``
+     - reset while REs leave and right after a push, read and write in the first cycle after
+       reset, ports closed during reset, reset values, the next job bit-exact
+     - reset during output, during input
+     -
+   * - ``top_rank_def``
+     - duplicate channel columns (4 layers) and a dead antenna (8 layers) with the smallest
+       noise variance
+     - ``RANK_DEF`` flag and count
+     -
+   * - ``top_full_scale``
+     - channel and samples at full scale with noise variance 0 and 1
+     - saturation in every stage
+     -
+   * - ``top_swap_cap``
+     - 8x8 64QAM with delta 0.99 and swap caps 0, 1 and 2
+     - ``capped`` flag and ``LLL_CAP`` count
+     -
+   * - ``top_abort_held``
+     - abort with and without flush while the output is held, then the next job
+     - erased REs with the aborted flag, cut PRB, flushed record ahead of the running one
+     - DR-08
+   * - ``top_settings``
+     - watchdog limit 1, LLR clip 40, and a backlog watermark of 0 that tightens every RE
+     - ``WATCHDOG`` and ``TIGHTENED`` events, ``c_eff``
+     - DR-02
+   * - ``top_framing_ch_*``, ``top_framing_re_*``
+     - missing tlast, early tlast, a dropped beat and a skipped PRB on each stream, each against
+       a clean run of the same data
+     - erased PRB, framing events, recovery figure
+     - DR-06, DR-07, DR-10
+   * - ``top_parity_channel``, ``top_parity_re``, ``top_parity_state``
+     - one parity hit through ``INJECT`` in each buffer, against a clean run of the same data
+     - erased PRB, erased RE, recomputed PRB, recovery figure
+     - DR-10
+   * - ``top_parity_twice``
+     - a second state-buffer hit on the recomputed PRB
+     - recomputed and erased PRB
+     -
+   * - ``top_abort_recovery``
+     - abort before the first RE, in mid-PRB and with the input complete, and a rejected push,
+       each timed to ``STATUS.IDLE``
+     - recovery figures for abort and bad descriptor
+     - DR-08, DR-10
+   * - throughput run
+     - the full 273-PRB 8x8 64QAM job at 23 dB with the operating C, no pauses
+     - cycles per vector, preprocessing cycles per PRB, no tightened RE
+     - DR-02, DR-12
+
+Recovery figures
+----------------
+
+Recovery is measured as the architecture defines it, with no input gaps and no output
+backpressure. For an abort and a rejected push, it is the time from the write to the first
+``STATUS`` read that shows the block idle. For a framing error or a parity hit, it is the
+idle time of the faulty job minus that of a clean job with the same data, both counted from
+the first queued beat. Each test logs its figure as "recovery figure for ..." and fails
+above 2,000 cycles.
+
+Not built yet
+-------------
+
+* Abort during a recompute and abort while the two input streams are in different jobs.
+* Framing errors with a wrong job tag and a start-of-job beat in mid-job.
+* Queue full and status ring full in combination with an abort.
+* ``T`` overflow in tdm_lll, which needs a channel that drives an entry of ``T`` out of s8.
+* Reset from a random initial state and a run of the testbench on Verilator for coverage.
+* The accuracy sweep, which runs on the model alone (see the model document).
