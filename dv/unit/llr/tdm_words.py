@@ -18,7 +18,7 @@ JOB = [
 ]
 RE_FLAGS = [
     ("first_of_prb", 1), ("last_of_prb", 1), ("first_of_job", 1), ("last_of_job", 1),
-    ("erased", 1), ("marker", 1), ("tightened", 1), ("watchdog", 1), ("bank", 1),
+    ("erased", 1), ("no_state", 1), ("marker", 1), ("tightened", 1), ("watchdog", 1), ("bank", 1),
 ]
 PRB_FLAGS = [("erased", 1), ("rank_def", 1), ("capped", 1), ("recomputed", 1)]
 PRB_INFO = [

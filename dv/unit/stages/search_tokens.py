@@ -18,9 +18,10 @@ JOB_FIELDS = [
 ]
 FLAG_FIELDS = [
     ("first_of_prb", 1), ("last_of_prb", 1), ("first_of_job", 1), ("last_of_job", 1),
-    ("erased", 1), ("marker", 1), ("tightened", 1), ("watchdog", 1), ("bank", 1),
+    ("erased", 1), ("no_state", 1), ("marker", 1), ("tightened", 1), ("watchdog", 1), ("bank", 1),
 ]
-TOKEN_WIDTH = 1953
+FLAG_WIDTH = len(FLAG_FIELDS)
+TOKEN_WIDTH = 1954
 
 
 def _fields_width(fields):
@@ -63,7 +64,7 @@ def pack_token(token):
     word = _pack_fields(JOB_FIELDS, token["job"])
     word = (word << 9) | token["prb"]
     word = (word << 8) | token["re_idx"]
-    word = (word << 9) | _pack_fields(FLAG_FIELDS, token["flags"])
+    word = (word << FLAG_WIDTH) | _pack_fields(FLAG_FIELDS, token["flags"])
     word = (word << 4) | token["prb_flags"]
     word = (word << 8) | token["c_eff"]
     for level in reversed(range(NUM_LEVELS)):
@@ -99,8 +100,8 @@ def unpack_token(word):
     word >>= 8
     token["prb_flags"] = word & 0xF
     word >>= 4
-    token["flags"] = _unpack_fields(FLAG_FIELDS, word & 0x1FF)
-    word >>= 9
+    token["flags"] = _unpack_fields(FLAG_FIELDS, word & ((1 << FLAG_WIDTH) - 1))
+    word >>= FLAG_WIDTH
     token["re_idx"] = word & 0xFF
     word >>= 8
     token["prb"] = word & 0x1FF
