@@ -129,6 +129,12 @@ beat with the tag of the queue head. The RE side finishes its work in this order
    when that is still in the buffer, and otherwise a marker. Jobs in the started-job FIFO get a
    marker each, in order.
 
+A closed bit per sequence number keeps the count at one. It is cleared when the channel side
+starts the job and set when a token with ``last_of_job`` leaves the sequencer. The abort work
+issues a closing token only for a job whose bit is clear, which covers a job that was closed before
+the abort but whose record is not written yet, a PRB range erased behind the job's last data, and a
+second abort that arrives while the first one is still being cleaned up.
+
 Every such token has ``erased`` and ``no_state`` set. Tokens that had already left the sequencer
 (at most five, in the read stage and the output FIFO) are sent unchanged. The RE stream holds a
 start-of-job beat until all markers have been sent.
@@ -170,3 +176,7 @@ rules in the interface document.
      - parity injection into both buffers, reads that meet stream writes on their bank, abort with
        the streams in different jobs (DR-09), reset in mid-traffic with a beat taken in the first
        cycle after reset
+   * - ``ingest_abort``
+     - two aborts 1 to 40 cycles apart, an abort after a job's closing token has left but before its
+       record is written, and an abort while a job's erased last PRB waits behind its data, each
+       with exactly one ``last_of_job`` token per started job

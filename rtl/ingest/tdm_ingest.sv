@@ -277,6 +277,8 @@ module tdm_ingest
       .inject(ctl.inject[1]),
       .stream_job_valid(re_job_active),
       .stream_job(re_job),
+      .start_valid(ch_pop),
+      .start_seq(job_i.data.seq),
       .started_valid(jobs_valid),
       .started_job(jobs_head),
       .started_count(jobs_count),

@@ -23,6 +23,8 @@ module tdm_ingest_rebuf
     input logic     stream_job_valid,
     input tdm_job_t stream_job,
 
+    input  logic                                  start_valid,
+    input  logic     [                 SEQ_W-1:0] start_seq,
     input  logic                                  started_valid,
     input  tdm_job_t                              started_job,
     input  logic     [$clog2(STARTED_JOBS+1)-1:0] started_count,
@@ -118,6 +120,7 @@ module tdm_ingest_rebuf
   logic marker_first;
   logic drop_entry;
   logic step_needs_marker;
+  logic [JOB_QUEUE_DEPTH-1:0] closed;
 
   // Read stage and output FIFO
   logic read_valid;
@@ -322,8 +325,8 @@ module tdm_ingest_rebuf
   // Closing token still owed by the current cleanup step
   always_comb begin
     case (cleanup_step)
-      CL_OPEN_JOB: step_needs_marker = out_open;
-      CL_STREAM_JOB: step_needs_marker = stream_job_held && held_job.seq != out_job.seq;
+      CL_OPEN_JOB: step_needs_marker = out_open && !closed[out_job.seq];
+      CL_STREAM_JOB: step_needs_marker = stream_job_held && !closed[held_job.seq];
       CL_STARTED: step_needs_marker = (markers_left != '0) && started_valid;
       default: step_needs_marker = 1'b0;
     endcase
@@ -348,7 +351,8 @@ module tdm_ingest_rebuf
     issue_token.last_of_prb = (seq_re == head.re_last);
     issue_token.first_of_job = head.first && !entry_started && (seq_re == '0);
     if (head.dead) begin
-      issue_token.last_of_job = !head.fill && (seq_re == head.re_last) && !later_data;
+      issue_token.last_of_job = !head.fill && (seq_re == head.re_last) && !later_data
+                                && !closed[head.job.seq];
     end else begin
       issue_token.last_of_job = head.last && (issue_token.prb == head.prb_end)
                                 && (seq_re == head.re_last);
@@ -357,7 +361,8 @@ module tdm_ingest_rebuf
     issue_token.no_state = head.dead;
 
     if (q_count != '0) begin
-      if (!entry_started && seq_re == '0 && out_open && head.job.seq != out_job.seq) begin
+      if (!entry_started && seq_re == '0 && out_open && !closed[out_job.seq]
+          && head.job.seq != out_job.seq) begin
         // A job left open by an abort is closed with a marker first
         issue_marker = can_issue;
       end else if (head.dead && head.fill && seq_re == '0) begin
@@ -438,18 +443,23 @@ module tdm_ingest_rebuf
         end
       end
 
-      // Abort cleanup, in stream order
+      // Abort cleanup, in stream order. A second abort keeps the stream job still owed a marker.
       if (abort) begin
         cleanup <= 1'b1;
         cleanup_step <= CL_QUEUE;
-        stream_job_held <= stream_job_valid;
-        held_job <= stream_job;
+        if (stream_job_valid) begin
+          stream_job_held <= 1'b1;
+          held_job <= stream_job;
+        end
         markers_left <= started_count;
       end else if (cleanup && q_count == '0 && !step_needs_marker) begin
         case (cleanup_step)
           CL_QUEUE: cleanup_step <= CL_OPEN_JOB;
           CL_OPEN_JOB: cleanup_step <= CL_STREAM_JOB;
-          CL_STREAM_JOB: cleanup_step <= CL_STARTED;
+          CL_STREAM_JOB: begin
+            stream_job_held <= 1'b0;
+            cleanup_step <= CL_STARTED;
+          end
           default: begin
             cleanup <= 1'b0;
             cleanup_step <= CL_QUEUE;
@@ -457,6 +467,22 @@ module tdm_ingest_rebuf
         endcase
       end else if (cleanup && issue_marker && cleanup_step == CL_STARTED) begin
         markers_left <= markers_left - STARTED_COUNT_W'(1);
+      end
+    end
+  end
+
+  // Jobs whose closing token has been issued
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      closed <= '1;
+    end else begin
+      for (int unsigned seq = 0; seq < JOB_QUEUE_DEPTH; seq++) begin
+        if (start_valid && start_seq == SEQ_W'(seq)) begin
+          closed[seq] <= 1'b0;
+        end else if ((issue || issue_marker) && issue_token.last_of_job
+                     && issue_token.job.seq == SEQ_W'(seq)) begin
+          closed[seq] <= 1'b1;
+        end
       end
     end
   end

@@ -64,6 +64,7 @@ class Env:
         self.re_ready_rate = 0.7
         self.read_gap_rate = 0.2
         self.free_delay = (0, 20)
+        self.record_delay = 0
         self.seq_counter = 0
         self.cycle = 0
         self.clear()
@@ -74,6 +75,7 @@ class Env:
         self.started = []
         self.closed = set()
         self.ended = set()
+        self.records_due = []
         self.records = []
         self.records_to_read = []
         self.tokens = []
@@ -138,7 +140,11 @@ class Env:
         dut = self.dut
         rng = self.rng
 
-        # Job queue in the role of tdm_ctl
+        # Job queue in the role of tdm_ctl, which writes a job's record some time after its closing token
+        while self.records_due and self.records_due[0][0] <= self.cycle:
+            _, seq = self.records_due.pop(0)
+            self.closed.add(seq)
+            self.ended.discard(seq)
         if self.abort_now:
             self.ended |= {job.seq for job in self.started if job.seq not in self.closed}
             self.log.info("abort, ended jobs %s", sorted(self.ended))
@@ -250,8 +256,8 @@ class Env:
             token.update(unpack(JOB_FIELDS, token.pop("job")))
             self.tokens.append(token)
             if token["last_of_job"]:
-                self.closed.add(token["seq"])
-                self.ended.discard(token["seq"])
+                self.records_due.append((self.cycle + self.record_delay, token["seq"]))
+                self.records_due.sort()
             if len(self.tokens) % 1000 == 0:
                 self.log.info("%d RE tokens out", len(self.tokens))
 
@@ -811,3 +817,128 @@ async def test_abort_variants(dut, scenario):
     view.read_words = [item for item in env.read_words if item[0] == live.seq]
     compare_records(view, apply_rules([live], ch_live, CH_BEATS))
     dut._log.info("%s: ended jobs closed once each, next job bit-exact", scenario)
+
+
+def closing_counts(env, jobs):
+    """Tokens with last_of_job of each job, by tag."""
+    return {job.tag: sum(1 for token in env.tokens if token["tag"] == job.tag and token["last_of_job"])
+            for job in jobs}
+
+
+async def finish_with_live_job(env, rng, live, start):
+    """Send a fresh job on both streams, wait for idle and check it bit-exact."""
+    env.push(live)
+    ch_live = job_beats(rng, live, CH_BEATS)
+    re_live = job_beats(rng, live, PRB_BEATS_RE)
+    cocotb.start_soon(env.send(env.ch_src, ch_live))
+    cocotb.start_soon(env.send(env.re_src, re_live))
+    for _ in range(TIMEOUT_CYCLES):
+        await RisingEdge(env.dut.clk)
+        if len(tokens_of(env, live.seq, start)) >= live.prb_count * RE_PER_PRB and not env.ended:
+            break
+    await env.wait_idle(0, 0)
+    assert not env.ended, f"ended jobs never closed: {env.ended}"
+    view = type("View", (), {})()
+    view.tokens = tokens_of(env, live.seq, start)
+    compare_tokens(view, apply_rules([live], re_live, PRB_BEATS_RE))
+    view.records = [record for record in env.records if record["seq"] == live.seq]
+    view.read_words = [item for item in env.read_words if item[0] == live.seq]
+    compare_records(view, apply_rules([live], ch_live, CH_BEATS))
+
+
+@cocotb.test()
+@cocotb.parametrize(gap=[1, 2, 4, 7, 12, 40])
+async def test_abort_twice(dut, gap):
+    """Two aborts a few cycles apart close every started job exactly once."""
+    env = await make_env(dut, 300 + gap)
+    env.re_ready_rate = 0.5
+    env.record_delay = 50
+    rng = random.Random(301)
+    job_a = env.new_job(0xB1, 30, 2)
+    job_b = env.new_job(0xB2, 60, 2)
+    job_c = env.new_job(0xB3, 90, 1)
+    live = env.new_job(0xB4, 120, 1)
+    for job in (job_a, job_b, job_c):
+        env.push(job)
+    ch_beats = [beat for job in (job_a, job_b, job_c) for beat in job_beats(rng, job, CH_BEATS)]
+    re_beats = [beat for job in (job_a, job_b) for beat in job_beats(rng, job, PRB_BEATS_RE)]
+    cocotb.start_soon(env.send(env.ch_src, ch_beats))
+    cocotb.start_soon(env.send(env.re_src, re_beats))
+
+    # RE stream inside A's second PRB, channel stream ahead in a later job
+    for _ in range(20000):
+        await RisingEdge(dut.clk)
+        if len(env.tokens) >= 160 and len(env.started) >= 2:
+            break
+    env.abort_now = True
+    await ClockCycles(dut.clk, gap)
+    env.abort_now = True
+    await RisingEdge(dut.clk)
+    dut._log.info("second abort %d cycles after the first, %d jobs started, %d tokens out", gap,
+                  len(env.started), len(env.tokens))
+    started = list(env.started)
+
+    await finish_with_live_job(env, rng, live, len(env.tokens))
+    counts = closing_counts(env, started)
+    assert all(count == 1 for count in counts.values()), f"closing tokens per job: {counts}"
+    for job in started:
+        tokens = tokens_of(env, job.seq)
+        check_ended_job(tokens, job, any(not token["marker"] for token in tokens))
+    dut._log.info("gap %d: %d started jobs closed once each, next job bit-exact", gap, len(started))
+
+
+@cocotb.test()
+@cocotb.parametrize(scenario=["after_close", "broken_tail"])
+async def test_abort_closed_job(dut, scenario):
+    """An abort never closes again a job whose closing token has already been issued."""
+    env = await make_env(dut, 320 + ["after_close", "broken_tail"].index(scenario))
+    rng = random.Random(321)
+    job_a = env.new_job(0xC1, 140, 2)
+    job_b = env.new_job(0xC2, 150, 3)
+    live = env.new_job(0xC3, 160, 1)
+    for job in (job_a, job_b):
+        env.push(job)
+    ch_beats = job_beats(rng, job_a, CH_BEATS) + job_beats(rng, job_b, CH_BEATS)
+    re_beats = job_beats(rng, job_a, PRB_BEATS_RE) + job_beats(rng, job_b, PRB_BEATS_RE)
+
+    if scenario == "after_close":
+        # A's record stays unwritten long after its closing token, so the abort ends A too
+        env.record_delay = 3000
+        cocotb.start_soon(env.send(env.ch_src, ch_beats))
+        cocotb.start_soon(env.send(env.re_src, re_beats))
+        for _ in range(20000):
+            await RisingEdge(dut.clk)
+            if len(tokens_of(env, job_b.seq)) >= 20:
+                break
+        assert closing_counts(env, [job_a])[job_a.tag] == 1, "A not closed before the abort"
+    else:
+        # A's last PRB breaks while the output is stalled, so its erased range waits behind its data
+        env.re_ready_rate = 0.0
+        re_beats[PRB_BEATS_RE + 20].last = 1
+        re_beats = re_beats[:PRB_BEATS_RE + 21]
+        cocotb.start_soon(env.send(env.ch_src, ch_beats))
+        cocotb.start_soon(env.send(env.re_src, re_beats))
+        for _ in range(20000):
+            await RisingEdge(dut.clk)
+            if env.re_src.idle() and len(env.started) == 2:
+                break
+        await ClockCycles(dut.clk, 50)
+        assert not any(token["last_of_job"] for token in env.tokens), "A closed before the abort"
+
+    env.abort_now = True
+    await ClockCycles(dut.clk, 2)
+    dut._log.info("%s: abort with ended jobs %s, %d tokens out", scenario, sorted(env.ended),
+                  len(env.tokens))
+    assert job_a.seq in env.ended, "A not ended by the abort"
+    env.re_ready_rate = 0.8
+    env.record_delay = 30
+
+    await finish_with_live_job(env, rng, live, len(env.tokens))
+    counts = closing_counts(env, [job_a, job_b])
+    assert counts == {job_a.tag: 1, job_b.tag: 1}, f"closing tokens per job: {counts}"
+    check_ended_job(tokens_of(env, job_a.seq), job_a, True)
+    if scenario == "after_close":
+        a_tokens = tokens_of(env, job_a.seq)
+        assert len(a_tokens) == 2 * RE_PER_PRB and not any(token["erased"] for token in a_tokens), \
+            "closed job A changed by the abort"
+    dut._log.info("%s: A and B closed once each, next job bit-exact", scenario)
