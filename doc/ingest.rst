@@ -71,9 +71,12 @@ request is granted in any cycle in which its bank is not being written.
    * - ``t + 2``
      - ``rvalid`` is high with ``rdata`` and ``perr`` of the word granted in cycle ``t``
 
-``perr`` is high when any 16-bit field of the word fails its parity. The stream writes at most 33
-words in a row into one bank, because a job start costs one cycle without a write. A read request
-therefore waits at most 33 cycles. Reads and writes in the other bank do not interact.
+``perr`` is high when any 16-bit field of the word fails its parity. A read request waits at most 33
+cycles. The buffer counts the cycles in which a waiting read loses its bank to a stream write, and
+after 33 in a row it takes no stream command for one cycle, so the read is granted in the next. The
+channel ``tready`` can drop for that cycle. Two PRBs of one bank are normally separated by a cycle
+without a write anyway (the fill of a skipped PRB or a job start), and the hold then costs nothing.
+Reads and writes in the other bank do not interact.
 
 RE buffer
 ---------
@@ -173,7 +176,8 @@ rules in the interface document.
        first beat and a stray ``sop`` on each stream (DR-06, DR-07, and a bad start-of-job beat
        that must not block the queue)
    * - ``ingest_errors``
-     - parity injection into both buffers, reads that meet stream writes on their bank, abort with
+     - parity injection into both buffers, reads that meet stream writes on their bank, reads that
+       wait while every odd PRB is missing and only one bank is written, abort with
        the streams in different jobs (DR-09), reset in mid-traffic with a beat taken in the first
        cycle after reset
    * - ``ingest_abort``

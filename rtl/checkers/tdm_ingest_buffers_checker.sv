@@ -12,6 +12,7 @@ module tdm_ingest_buffers_checker
     input logic                  chan_bank,
     input logic                  ch_write_valid,
     input logic                  ch_write_bank,
+    input logic                  ch_write_hold,
     input logic                  allocate,
     input logic [CHBUF_PRBS-1:0] allocated,
     input logic [CHBUF_PRBS-1:0] zombie,
@@ -42,6 +43,10 @@ module tdm_ingest_buffers_checker
   a_read_wait :
   assert property (@(posedge clk) disable iff (!rst_n) read_wait <= 6'(READ_WAIT_MAX))
   else $error("read request waited %0d cycles", read_wait);
+
+  a_hold_frees_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) ch_write_hold |=> !ch_write_valid)
+  else $error("stream write in the cycle held for a waiting read");
 
   // Channel buffer: a stream write owns its bank for the cycle
   a_bank_exclusive :
@@ -91,6 +96,7 @@ bind tdm_ingest tdm_ingest_buffers_checker u_buffers_checker (
     .chan_bank(chan_rd.entry[0]),
     .ch_write_valid(u_chbuf.write_valid),
     .ch_write_bank(u_chbuf.write_bank),
+    .ch_write_hold(u_chbuf.write_hold),
     .allocate(u_chbuf.allocate),
     .allocated(u_chbuf.allocated),
     .zombie(u_chbuf.zombie),

@@ -31,6 +31,8 @@ module tdm_ingest_chbuf
 
   localparam int unsigned SLOT_W = $clog2(CH_SLOTS);
   localparam int unsigned ABORT_WAIT = 2;
+  localparam int unsigned READ_WAIT_W = $clog2(CH_BEATS + 1);
+  localparam logic [READ_WAIT_W-1:0] READ_WAIT_LAST = READ_WAIT_W'(CH_BEATS - 1);
 
   // Entry ownership
   logic [CHBUF_PRBS-1:0] allocated;
@@ -61,6 +63,11 @@ module tdm_ingest_chbuf
   logic [CH_BANK_ADDR_W-1:0] write_addr;
   logic [AXIS_IN_DATA_W-1:0] write_data;
   logic [CH_FIELDS-1:0] write_parity;
+
+  // Read wait bound
+  logic read_blocked;
+  logic [READ_WAIT_W-1:0] read_wait;
+  logic write_hold;
 
   // Read stages
   logic read_bank;
@@ -117,18 +124,18 @@ module tdm_ingest_chbuf
     if (cmd_valid) begin
       case (cmd_kind)
         CMD_OPEN: begin
-          cmd_ready  = pick_found;
-          allocate   = pick_found;
-          write_take = pick_found;
+          cmd_ready  = pick_found && !write_hold;
+          allocate   = cmd_ready;
+          write_take = cmd_ready;
         end
         CMD_WORD: begin
-          cmd_ready  = 1'b1;
-          write_take = 1'b1;
+          cmd_ready  = !write_hold;
+          write_take = !write_hold;
         end
         CMD_CLOSE: begin
-          cmd_ready = record_ready;
-          record_valid = 1'b1;
-          write_take = record_ready;
+          cmd_ready = record_ready && !write_hold;
+          record_valid = !write_hold;
+          write_take = cmd_ready;
         end
         CMD_BREAK: begin
           cmd_ready = record_ready;
@@ -245,6 +252,18 @@ module tdm_ingest_chbuf
       write_addr   <= word_addr(write_entry[CH_ENTRY_W-1:1], CH_ADDR_W'(cmd_beat));
       write_data   <= cmd_data;
       write_parity <= field_parity(cmd_data) ^ CH_FIELDS'(inject_pending);
+    end
+  end
+
+  // Hold the stream for a cycle when a read has lost its bank to 33 writes in a row
+  assign read_blocked = chan_rd.req && write_valid && write_bank == read_bank;
+  assign write_hold   = read_blocked && read_wait == READ_WAIT_LAST;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !read_blocked) begin
+      read_wait <= '0;
+    end else begin
+      read_wait <= read_wait + READ_WAIT_W'(1);
     end
   end
 

@@ -84,6 +84,8 @@ class Env:
         self.event_infos = {EV_FRAMING_CH: [], EV_FRAMING_RE: [], EV_PARITY_RE: []}
         self.parity_hits = []
         self.collisions = 0
+        self.wait = 0
+        self.longest_wait = 0
         self.abort_now = False
         self.inject_now = 0
         self.reset_transfers = 0
@@ -207,8 +209,11 @@ class Env:
         if int(dut.chan_req.value):
             if int(dut.chan_gnt.value):
                 self.transfers["gnt"] = True
+                self.wait = 0
             else:
                 self.collisions += 1
+                self.wait += 1
+                self.longest_wait = max(self.longest_wait, self.wait)
         if int(dut.chan_rvalid.value):
             self.transfers["rdata"] = (int(dut.chan_rdata.value), int(dut.chan_perr.value))
         if int(dut.free_valid.value) and int(dut.free_ready.value):
@@ -545,6 +550,26 @@ async def test_bank_arbitration(dut):
     dut._log.info("%d read requests waited for a stream write, all %d PRBs read back intact",
                   env.collisions, len(env.read_words))
     assert env.collisions > 0, "no read met a write on its bank"
+
+
+@cocotb.test()
+async def test_read_wait_skipped_prbs(dut):
+    """Every odd PRB missing, so that the stream writes one bank only while reads wait on it."""
+    env = await make_env(dut, 43)
+    env.prb_ready_rate = 1.0
+    env.read_gap_rate = 0.0
+    env.re_ready_rate = 1.0
+    env.free_delay = (0, 0)
+    rng = random.Random(44)
+    job = env.new_job(0x71, 0, 41)
+    ch_beats = [beat for prb in range(0, 41, 2) for beat in prb_beats(rng, job, prb, CH_BEATS, prb == 0)]
+    re_beats = [beat for prb in range(0, 41, 2) for beat in prb_beats(rng, job, prb, PRB_BEATS_RE, prb == 0)]
+    ch_result, re_result = await run_clean_jobs(env, [job], ch_beats, re_beats)
+    compare_records(env, ch_result)
+    compare_tokens(env, re_result)
+    dut._log.info("%d read requests met a write, longest wait %d cycles", env.collisions, env.longest_wait)
+    assert env.collisions > 0, "no read met a write on its bank"
+    assert env.longest_wait <= CH_BEATS, f"a read waited {env.longest_wait} cycles"
 
 
 def tokens_of(env, seq, start=0):
