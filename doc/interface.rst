@@ -568,7 +568,7 @@ change.
    * - ``DESC0``
      - 7:0
      - ``tag``, job tag carried by the start-of-job beats
-     - any
+     - any tag that no queued or running job has
    * - ``DESC0``
      - 11:8
      - ``layers``
@@ -663,13 +663,27 @@ The checks and their codes follow. When several fail, the lowest code is reporte
    * - 9
      - ``RESERVED``
      - a reserved bit is set
+   * - 10
+     - ``SEQ_BUSY``
+     - the job's sequence number still belongs to a job whose completion record is not
+       written
+   * - 11
+     - ``DUP_TAG``
+     - a queued or running job has the same tag
 
-The counts are those of the cycle in which the push takes effect. A job that tdm_ingest
-starts in that cycle still counts as queued.
+The counts, and the sequence numbers and tags of queued and running jobs, are those of the
+cycle in which the push takes effect. A job that tdm_ingest starts in that cycle still
+counts as queued, and a completion record written in that cycle does not yet free its
+job's tag or sequence number.
 
 Every accepted push gets a 4-bit sequence number, the count of accepted pushes since reset
-modulo 16. It travels with the job through the block. ``PUSH_RESULT`` is updated by every
-push and is valid once the B response of the ``PUSH`` write has been received.
+modulo 16. It travels with the job through the block. A sequence number stays in use from
+the push until the job's completion record is written. Normally the ring reservation keeps
+it free by the time it comes round again. After an abort with flush, however, you can read
+and remove the records of the flushed jobs while an ended job still waits for its record,
+and the next push may then meet that job's number. Such a push is rejected with
+``SEQ_BUSY`` and can be repeated once the record is written. ``PUSH_RESULT`` is updated by
+every push and is valid once the B response of the ``PUSH`` write has been received.
 
 .. list-table::
    :header-rows: 1
@@ -974,6 +988,9 @@ The table gives the outcome wherever two requests meet on one register or resour
    * - a push while tdm_ingest starts a job
      - the push is checked against the counts from before the start, so the start does
        not make room for it
+   * - a push while a completion record arrives
+     - the push is checked against the jobs from before the record, so the record does not
+       free a tag or a sequence number for it
    * - an abort and a push
      - both are writes, so they never meet. A push written before an abort with flush is
        removed by it. A push written after the abort is a normal push

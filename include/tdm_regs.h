@@ -148,6 +148,8 @@
 #define TDM_REJ_DELTA                7u
 #define TDM_REJ_M                    8u
 #define TDM_REJ_RESERVED             9u
+#define TDM_REJ_SEQ_BUSY             10u
+#define TDM_REJ_DUP_TAG              11u
 
 /* Completion record */
 #define TDM_REC0_TAG_SHIFT           0

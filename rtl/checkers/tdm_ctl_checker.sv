@@ -36,8 +36,26 @@ module tdm_ctl_checker
   input logic [COUNT_W-1:0]         ring_count,
   input logic [COUNT_W:0]           outstanding,
   input logic [JOB_QUEUE_DEPTH-1:0] running,
-  input logic [JOB_QUEUE_DEPTH-1:0] ended
+  input logic [JOB_QUEUE_DEPTH-1:0] ended,
+  input logic [JOB_QUEUE_DEPTH-1:0] live,
+  input logic [JOB_QUEUE_DEPTH-1:0][TAG_W-1:0] live_tag,
+  input logic [SEQ_W-1:0]           push_seq
 );
+
+  // Two live jobs share a tag
+  function automatic logic repeated_tag(logic [JOB_QUEUE_DEPTH-1:0] mask,
+                                        logic [JOB_QUEUE_DEPTH-1:0][TAG_W-1:0] tags);
+    logic found;
+    found = 1'b0;
+    for (int a = 0; a < JOB_QUEUE_DEPTH; a++) begin
+      for (int b = a + 1; b < JOB_QUEUE_DEPTH; b++) begin
+        if (mask[a] && mask[b] && tags[a] == tags[b]) begin
+          found = 1'b1;
+        end
+      end
+    end
+    return found;
+  endfunction
 
   // Response channels
   tdm_stream_checker #(
@@ -117,6 +135,23 @@ module tdm_ctl_checker
     (ended & ~running) == '0)
   else $error("ended job that is not running");
 
+  // Sequence numbers and tags stay unique among live jobs
+  a_running_live : assert property (@(posedge clk) disable iff (!rst_n)
+    (running & ~live) == '0)
+  else $error("running job that is not live");
+
+  a_live_count : assert property (@(posedge clk) disable iff (!rst_n)
+    $countones(live) == int'(queue_count) + int'(run_count))
+  else $error("live jobs disagree with the queued and running counts");
+
+  a_push_seq_free : assert property (@(posedge clk) disable iff (!rst_n)
+    push_accept |-> !live[push_seq])
+  else $error("push accepted onto a live sequence number");
+
+  a_unique_tags : assert property (@(posedge clk) disable iff (!rst_n)
+    !repeated_tag(live, live_tag))
+  else $error("two live jobs share a tag");
+
   // Level interrupt one cycle behind its registers
   a_irq : assert property (@(posedge clk) disable iff (!rst_n)
     1'b1 |=> irq == |($past(irq_status) & $past(irq_enable)))
@@ -156,5 +191,8 @@ bind tdm_ctl tdm_ctl_checker u_ctl_checker (
   .ring_count     (ring_count),
   .outstanding    (outstanding),
   .running        (running),
-  .ended          (ended)
+  .ended          (ended),
+  .live           (live),
+  .live_tag       (live_tag),
+  .push_seq       (next_seq)
 );

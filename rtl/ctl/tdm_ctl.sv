@@ -143,6 +143,9 @@ module tdm_ctl
   logic [COUNT_W-1:0] run_count;
   logic [JOB_QUEUE_DEPTH-1:0] running;
   logic [JOB_QUEUE_DEPTH-1:0] ended;
+  logic [JOB_QUEUE_DEPTH-1:0] live;
+  logic [JOB_QUEUE_DEPTH-1:0][TAG_W-1:0] live_tag;
+  logic [JOB_QUEUE_DEPTH-1:0] tag_match;
   logic [COUNT_W:0] outstanding;
 
   tdm_record_t record;
@@ -315,6 +318,13 @@ module tdm_ctl
                      + (COUNT_W + 1)'(ring_count);
   assign prb_end = (PRB_W + 1)'(push_job.first_prb) + (PRB_W + 1)'(push_job.prb_count);
 
+  // Tags of queued and running jobs
+  always_comb begin
+    for (int s = 0; s < JOB_QUEUE_DEPTH; s++) begin
+      tag_match[s] = live[s] && (live_tag[s] == push_job.tag);
+    end
+  end
+
   always_comb begin
     if (queue_count >= COUNT_W'(JOB_QUEUE_DEPTH)) begin
       push_reason = REJ_QUEUE_FULL;
@@ -335,6 +345,10 @@ module tdm_ctl
     end else if ((desc[0] & DESC0_RESERVED) != '0 || (desc[1] & DESC1_RESERVED) != '0
                  || (desc[3] & DESC3_RESERVED) != '0) begin
       push_reason = REJ_RESERVED;
+    end else if (live[next_seq]) begin
+      push_reason = REJ_SEQ_BUSY;
+    end else if (tag_match != '0) begin
+      push_reason = REJ_DUP_TAG;
     end else begin
       push_reason = REJ_NONE;
     end
@@ -394,7 +408,9 @@ module tdm_ctl
     .queue_count (queue_count),
     .run_count   (run_count),
     .running     (running),
-    .ended       (ended)
+    .ended       (ended),
+    .live        (live),
+    .live_tag    (live_tag)
   );
 
   // Completion records, always taken because every job reserved its slot

@@ -22,7 +22,9 @@ module tdm_ctl_queue
   output logic [COUNT_W-1:0]                      queue_count,
   output logic [COUNT_W-1:0]                      run_count,
   output logic [JOB_QUEUE_DEPTH-1:0]              running,
-  output logic [JOB_QUEUE_DEPTH-1:0]              ended
+  output logic [JOB_QUEUE_DEPTH-1:0]              ended,
+  output logic [JOB_QUEUE_DEPTH-1:0]              live,
+  output logic [JOB_QUEUE_DEPTH-1:0][TAG_W-1:0]   live_tag
 );
 
   tdm_job_t queue_job[JOB_QUEUE_DEPTH];
@@ -33,6 +35,8 @@ module tdm_ctl_queue
   logic [JOB_QUEUE_DEPTH-1:0] start_mask;
   logic [JOB_QUEUE_DEPTH-1:0] retire_mask;
   logic [JOB_QUEUE_DEPTH-1:0] running_next;
+  logic [JOB_QUEUE_DEPTH-1:0] flush_mask;
+  logic [JOB_QUEUE_DEPTH-1:0] push_mask;
 
   // Queue outputs, index 0 is the head
   assign head_job = queue_job[0];
@@ -114,6 +118,36 @@ module tdm_ctl_queue
     end else begin
       running <= running_next;
       ended <= (ended & ~retire_mask) | (abort ? running_next : '0);
+    end
+  end
+
+  // Jobs whose record is not written yet, by sequence number, with their tags
+  always_comb begin
+    push_mask = '0;
+    if (push) begin
+      push_mask[push_job.seq] = 1'b1;
+    end
+    flush_mask = '0;
+    for (int i = 0; i < JOB_QUEUE_DEPTH; i++) begin
+      if (flush && COUNT_W'(i) < queue_count) begin
+        flush_mask[queue_job[i].seq] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live <= '0;
+    end else begin
+      live <= (live & ~retire_mask & ~flush_mask) | push_mask;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_tag <= '0;
+    end else if (push) begin
+      live_tag[push_job.seq] <= push_job.tag;
     end
   end
 

@@ -70,7 +70,7 @@ def desc_words(d):
     return [w0 & 0xFFFFFFFF, w1 & 0xFFFFFFFF, w2, w3 & 0xFFFFFFFF]
 
 
-def expected_reason(d, queued, outstanding):
+def expected_reason(d, queued, outstanding, seq_busy=False, tag_busy=False):
     """Reference check of a descriptor, lowest code first."""
     if queued >= 16:
         return 1
@@ -90,6 +90,10 @@ def expected_reason(d, queued, outstanding):
         return 8
     if any(d["reserved"]):
         return 9
+    if seq_busy:
+        return 10
+    if tag_busy:
+        return 11
     return 0
 
 
@@ -945,3 +949,106 @@ async def test_same_cycle_requests(dut):
     await bench.write_ok(PUSH, 0)
     result = await bench.read_ok(PUSH_RESULT)
     assert result & 0xF == 2, "ring must be full with 16 outstanding"
+
+
+def reject_entry(d, reason):
+    return {"events": 1 << EV_DESC_REJECT, "source": 0, "reason": reason, "prb": d["first_prb"],
+            "tag": d["tag"]}
+
+
+@cocotb.test()
+async def test_sequence_reuse(dut):
+    """Flush, pop every record, push: rejected while the ended job's sequence number is live."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(909)
+
+    first = good_desc(rng, tag=0x80)
+    result = await bench.push(first)
+    assert result & 0xFF == 0, f"first push {result:#x}"
+    running = await bench.pop_job()
+    for index in range(15):
+        result = await bench.push(good_desc(rng, tag=0x81 + index))
+        assert result & 0xF == 0 and (result >> 4) & 0xF == index + 1, f"push {index}: {result:#x}"
+
+    bench.log.info("abort with flush, then pop the 15 ABORTED records")
+    await bench.write_ok(CONTROL, 3)
+    for index in range(15):
+        record = await bench.read_record()
+        assert (record["tag"], record["status"]) == (0x81 + index, STATUS_ABORTED), f"{record}"
+        await bench.write_ok(REC_POP, 0)
+    status = await bench.status()
+    assert status == {"idle": 0, "queued": 0, "running": 1, "records": 0}, f"{status}"
+    assert bench.unit_field("ended", UNIT_OUT, 16) == 1 << running["seq"]
+    await bench.read_log()
+
+    bench.log.info("the next sequence number is still the ended job's")
+    d = good_desc(rng, tag=0x90)
+    result = await bench.push(d)
+    reason = expected_reason(d, 0, 1, seq_busy=True)
+    assert result & 0xFFFF == (d["tag"] << 8) | reason, f"push result {result:#x}, reason {reason}"
+    assert await bench.read_log() == [reject_entry(d, reason)]
+    assert (await bench.read_ok(IRQ_STATUS)) & IRQ_REJECT
+    assert (await bench.status())["queued"] == 0, "rejected push was queued"
+
+    bench.log.info("a reserved bit is reported ahead of the busy sequence number")
+    bad = dict(d, reserved=[1 << 23, 0, 0])
+    result = await bench.push(bad)
+    assert result & 0xF == expected_reason(bad, 0, 1, seq_busy=True) == 9, f"{result:#x}"
+    await bench.read_log()
+
+    bench.log.info("the ended job's record frees its sequence number")
+    await bench.send_record({"tag": running["tag"], "status": STATUS_ABORTED})
+    result = await bench.push(d)
+    assert result & 0xFF == 0, f"push after the record {result:#x}"
+    check_job(await bench.pop_job(), d, 0)
+
+
+@cocotb.test()
+async def test_duplicate_tags(dut):
+    """A repeated tag is rejected while its job is queued or running, and accepted after its record."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(1010)
+
+    d = good_desc(rng, tag=0x55)
+    other = good_desc(rng, tag=0x56)
+    assert (await bench.push(d)) & 0xF == 0
+
+    bench.log.info("same tag while the first job is queued")
+    again = good_desc(rng, tag=0x55)
+    result = await bench.push(again)
+    reason = expected_reason(again, 1, 1, tag_busy=True)
+    assert result & 0xFFFF == (0x55 << 8) | reason, f"push result {result:#x}, reason {reason}"
+    assert await bench.read_log() == [reject_entry(again, reason)]
+
+    bench.log.info("same tag while the first job is running")
+    job = await bench.pop_job()
+    check_job(job, d, 0)
+    result = await bench.push(again)
+    assert result & 0xF == 11, f"push result {result:#x}"
+    bad = dict(again, reserved=[0, 1 << 31, 0])
+    assert (await bench.push(bad)) & 0xF == expected_reason(bad, 0, 1, tag_busy=True) == 9
+    result = await bench.push(other)
+    assert result & 0xF == 0 and (result >> 4) & 0xF == 1, f"other tag {result:#x}"
+    await bench.read_log()
+
+    bench.log.info("accepted once the record is written, before it is read")
+    await bench.send_record({"tag": 0x55})
+    assert (await bench.status())["records"] == 1
+    result = await bench.push(again)
+    assert result & 0xF == 0 and (result >> 4) & 0xF == 2, f"push after the record {result:#x}"
+
+    bench.log.info("a flushed job's tag is free again")
+    repeated = good_desc(rng, tag=0x56)
+    result = await bench.push(repeated)
+    assert result & 0xF == 11, f"queued tag {result:#x}"
+    await bench.write_ok(CONTROL, 3)
+    result = await bench.push(good_desc(rng, tag=0x56))
+    assert result & 0xF == 0, f"tag of a flushed job {result:#x}"
+    result = await bench.push(good_desc(rng, tag=0x55))
+    assert result & 0xF == 0, f"tag of a flushed job {result:#x}"
+    assert await bench.read_log() == [reject_entry(repeated, 11),
+                                      {"events": 1 << EV_ABORT, "source": 0, "reason": 1, "prb": 0,
+                                       "tag": 0}]
+
