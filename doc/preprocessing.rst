@@ -30,6 +30,9 @@ Ports
    * - ``qr_o``
      - ``tdm_stream_if`` of ``tdm_qr_state_t``, source
      - one result per PRB, from a register
+   * - ``pre``
+     - ``tdm_pre_if``, ``qr`` side
+     - ``flush`` is driven, the commit reports of tdm_lll are read
    * - ``ctl``
      - ``tdm_ctl_if``, unit
      - ``ended`` is read, ``event_hit``, ``event_info``, ``busy`` and ``prb_done`` are
@@ -132,18 +135,15 @@ no result is offered. A PRB of an ended job taken from ``prb_i`` is discarded at
 result already offered on ``qr_o`` stays offered, as the stream rules require, and
 tdm_lll discards it.
 
-A request on ``recompute_i`` is served before any new PRB. If it arrives while the unit
-works on another PRB, that PRB is abandoned, kept aside and started again from its
-channel once the recompute result has been loaded, so results leave in the order
-recompute first, then the interrupted PRB, then ``prb_i``. The recompute result has
-``info.recompute`` and ``flags.recomputed`` set. An abandoned PRB first drains: the
-unit waits for every granted channel read to return and for the pipelines to empty
-before it takes the next PRB. Note that a result already waiting in the output register
-is not replaced, so a recompute result leaves after it.
+A request on ``recompute_i`` is served before any new PRB, and the unit redoes the PRBs
+that it drops for it (see "Recompute" below). The recompute result has
+``info.recompute`` and ``flags.recomputed`` set. A PRB abandoned for a recompute or an
+ended job first drains. The unit waits for every granted channel read to return and for
+the pipelines to empty before it takes the next PRB.
 
 ``busy`` is high while a PRB is in progress, a result waits in the output register or
-an interrupted PRB waits to restart. ``prb_done`` pulses once per result loaded into the
-output register.
+a listed PRB waits to be redone. ``prb_done`` pulses once per result loaded into the
+output register, so a redone PRB counts again.
 
 Checks
 ~~~~~~
@@ -152,9 +152,11 @@ The bound checker ``tdm_qr_checker`` checks the three stream handshakes and that
 channel request holds its entry and address until its grant. On every offered result it
 asserts that ``R`` is upper triangular with a real positive diagonal, that ``perm`` is a
 permutation of the used layers, that ``rcp.mant`` lies in ``[2^14, 2^15]``, and that the
-unused positions and the arithmetic of an erased PRB are zero.
+unused positions and the arithmetic of an erased PRB are zero. A result must stay
+offered until it is taken, unless a flush withdraws it. The replay list never holds more
+than four PRBs, and every commit report names a listed PRB or one of an ended job.
 
-The unit testbench (``dv/unit/qr``) compares every field of every result with the
+The unit testbench (``dv/unit/qr``) reports every result taken as committed, and compares every field of every result with the
 bit-true model's QR function. It models the channel buffer with random grant delays and
 a read latency of 2 cycles, and stalls ``qr_o`` at random. It covers every layer count
 with mixed modulations on i.i.d. Rayleigh channels, duplicate columns with and without
@@ -189,6 +191,9 @@ Ports
    * - ``state_wr``
      - ``tdm_state_wr_if``, writer
      - entry words, one per transfer
+   * - ``pre``
+     - ``tdm_pre_if``, ``lll`` side
+     - ``flush`` is read, every commit of a new entry is reported
    * - ``ctl``
      - ``tdm_ctl_if``, unit
      - ``ended`` is read, ``event_hit``, ``event_info``, ``busy`` and ``prb_done`` are
@@ -236,7 +241,10 @@ The writer sends the 384 words of an entry in address order, one word per transf
 asserts ``commit`` with the last word (address 383). Words that the state entry layout
 does not list are written as zero, and so is every word of an erased PRB except the
 header. A PRB with ``info.recompute`` set is written with ``redo`` on every word, so it
-replaces the head entry. ``prb_done`` pulses once for every committed entry.
+replaces the head entry. ``prb_done`` pulses once for every committed entry. The commit
+of a new entry is also reported to tdm_qr on ``pre.commit`` in the cycle in which its
+last word is taken, with the job sequence number and the PRB number. Commits with
+``redo`` are not reported.
 
 The header carries the ``info`` of tdm_qr with ``flags.capped`` also set when the swap
 cap ended the loop or an update overflowed ``T``. ``EV_LLL_CAP`` and ``EV_LLL_OVERFLOW``
@@ -289,7 +297,9 @@ rounding of the reciprocals and of the output. On the written s18.12 values, eve
 of an entry above the diagonal must satisfy ``128 |part| <= 65 R[q][q] + 512``, and every
 pair must satisfy ``6500 n2 + 51200 (b + c + 8) >= 64 delta b^2`` with ``n2``, ``b`` and
 ``c`` as in the Lovasz test. It also checks the ``state_wr`` handshake and that ``commit`` comes only with the
-last word.
+last word. A word offered on ``state_wr`` must be held until it is taken, unless a flush
+withdraws it. After a flush no PRB is held, and an entry being written is dropped in the
+next cycle. Every commit report must match a committed new entry.
 
 The unit testbench (``dv/unit/lll``) compares every word of every entry with the
 bit-true model. Each model result is first checked against the testbench's own
@@ -388,3 +398,86 @@ The unit testbench (``dv/unit/state_buf``) runs random writes, commits, reads, p
 invalidations with ``redo`` rewrites, drops and parity injections against a Python
 model of the entries, with a fast, a busy and a slow reader, and checks ``ready``,
 ``avail`` and every word read.
+
+Recompute
+---------
+
+When the front end of tdm_search finds a parity error in the head entry of the state
+buffer, it invalidates the entry and sends the entry's ``info`` with ``recompute`` set
+to ``recompute_i`` of tdm_qr. The PRB is redone from its stored channel and written
+into the head entry with ``redo``. Every later PRB that has no committed entry yet is
+dropped and redone after it, in order. Without the drop, a full buffer would deadlock,
+because the head entry is invalid, the other three are taken, and tdm_lll holds PRBs
+that wait for a slot, so the recompute result could never reach the buffer. The channel
+buffer keeps each PRB's channel until its state has loaded without error, so every
+dropped PRB can be read again.
+
+Replay list
+~~~~~~~~~~~
+
+tdm_qr keeps the ``tdm_prb_info_t`` of every PRB that it takes from ``prb_i`` until
+tdm_lll reports the PRB's entry as committed. The list holds four PRBs, which is the
+most that can be between ``prb_i`` and the buffer (the PRB in progress, the output
+register, and the engine and writer of tdm_lll), so it never holds up the normal path. A
+commit report removes the PRB that it names and every older one, because tdm_lll commits
+in order and an older PRB was either committed or dropped for an ended job. A listed PRB
+whose job has ended is marked dead and leaves the list once it is the oldest. Recompute
+results are not listed, because the front end sends its next request only after the
+redo entry has been committed or its job has ended.
+
+The two units are linked by ``tdm_pre_if``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - driven by
+     - meaning
+   * - ``flush``
+     - tdm_qr
+     - high in the cycle in which tdm_qr takes a request from ``recompute_i``
+   * - ``commit``
+     - tdm_lll
+     - high in the cycle in which the last word of a new entry is taken (``commit``
+       without ``redo``)
+   * - ``commit_seq``, ``commit_prb``
+     - tdm_lll
+     - job sequence number and PRB number of that entry
+
+Sequence
+~~~~~~~~
+
+1. tdm_qr abandons the PRB in progress and drains, as for an ended job.
+2. In the cycle in which it takes the request, tdm_qr asserts ``flush``, withdraws any
+   result from ``qr_o`` and marks every listed PRB for replay. A result that tdm_lll
+   takes in that cycle is discarded.
+3. tdm_lll drops the PRB in its engine and the entry in its writer, unless the last word
+   of that entry is taken in the flush cycle. The writer asserts ``drop`` for one cycle
+   without ``valid``, because a full buffer would never take a word. Committed entries
+   stay.
+4. tdm_qr computes the recompute PRB, and tdm_lll reduces it and writes it into the head
+   entry with ``redo``.
+5. tdm_qr takes the listed PRBs again, oldest first, discards those whose job has ended,
+   and then resumes ``prb_i``.
+
+Results therefore leave tdm_qr in the order recompute, listed PRBs, new PRBs, and new
+entries commit in PRB order. A request for a PRB whose job has ended still flushes. tdm_qr
+discards the request itself, and the front end pops the invalidated entry.
+
+Note that a flush withdraws words that were offered but not taken on ``qr_o`` and on
+``state_wr``, which the stream rules otherwise forbid. A redone PRB raises its events
+(channel parity, rank deficiency, swap cap, ``T`` overflow) again.
+
+Checks
+~~~~~~
+
+The testbench ``dv/unit/recompute`` connects tdm_qr, tdm_lll and tdm_state_buf. It
+models the channel buffer with random grants, and the front end, which reads every
+entry, compares it with the bit-true model word for word and pops it. Recomputes are
+requested while the buffer is full with the writer stalled and a result waiting in
+tdm_qr, while a result waits in tdm_qr's output register, in the middle of a reduction,
+for two PRBs in a row and a third one later, for a PRB whose job ends while it is redone,
+and after a parity flip injected into the buffer. Every test has a cycle watchdog. It
+checks that the entries load in PRB order, that every new entry commits once and in
+order, that the first result after each flush is the recompute, and that all three
+units go idle.
