@@ -18,11 +18,8 @@ from tdm_model.job import Config, Job
 from tdm_tb import start
 
 RE_PER_PRB = 144
-CH_BEATS = 33
-RE_BEATS = 4
 IN_BYTES = 8
 OUT_BYTES = 16
-MAX_JOBS = 16
 
 # Output tuser bits
 U_FIRST_RE = 0
@@ -268,8 +265,6 @@ class Scoreboard:
         self.queue = deque()
         self.jobs = deque()
         self.checked = 0
-        self.open_prb = None
-        self.last_tlast = True
 
     def add_job(self, job_expect, res=None):
         self.jobs.append(job_expect)
@@ -286,8 +281,6 @@ class Scoreboard:
     def clear(self):
         self.queue.clear()
         self.jobs.clear()
-        self.open_prb = None
-        self.last_tlast = True
 
     def _fail(self, expected, message):
         job = expected.job.job if expected else None
@@ -433,11 +426,9 @@ class TopEnv:
         self.log.setLevel(logging.INFO)
         self.cfg = Config()
         self.cycle = 0
-        self.transfers = 0
         self.accepted_pushes = 0
         self.pushes = 0
         self.scoreboard = Scoreboard(self.log)
-        self.max_cycles = None
         self.stall_limit = 30000
 
     async def start(self, reset_cycles=8):
@@ -474,11 +465,8 @@ class TopEnv:
                     moved = True
             if moved or self.idle_expected():
                 last_progress = self.cycle
-                self.transfers += int(moved)
             elif self.cycle - last_progress > self.stall_limit:
                 await self._report_stall()
-            if self.max_cycles and self.cycle > self.max_cycles:
-                raise CheckError(f"cycle limit {self.max_cycles} reached")
 
     async def _report_stall(self):
         """Read the status registers of a block that stopped moving, then fail."""
