@@ -39,6 +39,12 @@ def skipped_prb(beats):
     return []
 
 
+def stray_job_start(beats):
+    # A start-of-job beat with a tag that no job has
+    beats[0][1] |= 0x2 | (0xEE << 11)
+    return beats
+
+
 async def read_events(env):
     return [await env.read(regs.event_count(k)) for k in range(regs.EV_CLASSES)]
 
@@ -127,6 +133,71 @@ async def test_framing_ch_dropped_beat(dut):
 @cocotb.test()
 async def test_framing_ch_skipped_prb(dut):
     await run_framing(dut, 84, "ch", skipped_prb)
+
+
+@cocotb.test()
+async def test_framing_ch_stray_job_start(dut):
+    await run_framing(dut, 89, "ch", stray_job_start)
+
+
+@cocotb.test()
+async def test_framing_re_stray_job_start(dut):
+    await run_framing(dut, 90, "re", stray_job_start)
+
+
+@cocotb.test()
+async def test_framing_wrong_prb_number(dut):
+    env = await setup(dut, 94, input_gaps=0.0, backpressure=0.0)
+    rng = random.Random(94)
+    for index, stream in enumerate(("ch", "re")):
+        await clear_events(env)
+        job = base_job(rng, 20 + index)
+        stim = make_stimulus(job, 9400 + index, ebn0_db=18.0)
+        channel, received = env.job_beats(stim)
+        beats = channel if stream == "ch" else received
+
+        # Label PRB 1 as PRB 3 and send PRBs 2 and 3 after it
+        number = job.first_prb + 3
+        beats[1][0][1] = (beats[1][0][1] & ~(0x1FF << 2)) | (number << 2)
+        if stream == "ch":
+            stim.prbs[3].H_q, stim.prbs[3].nvar_q = stim.prbs[1].H_q, stim.prbs[1].nvar_q
+            stim.prbs[1].erased = stim.prbs[2].erased = True
+        else:
+            stim.prbs[3].y_q = stim.prbs[1].y_q
+            stim.prbs[1].re_erased = stim.prbs[2].re_erased = True
+        await timed_job(env, stim, channel, received)
+        events = await read_events(env)
+        framing = events[regs.EV_FRAMING_CH if stream == "ch" else regs.EV_FRAMING_RE]
+        if framing < 1:
+            raise CheckError(f"{stream} wrong PRB number: event counts {events}")
+        dut._log.info("%s stream, PRB 1 labelled 3: PRBs 1 and 2 erased, %d framing events",
+                      stream, framing)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_framing_job_start_mid_job(dut):
+    env = await setup(dut, 95, input_gaps=0.0, backpressure=0.1)
+    rng = random.Random(95)
+    first = base_job(rng, 31)
+    second = base_job(rng, 32).with_(prb_count=2, first_prb=100)
+    await env.push(first)
+    await env.push(second)
+    first_stim = make_stimulus(first, 9501, ebn0_db=18.0)
+    second_stim = make_stimulus(second, 9502, ebn0_db=18.0)
+
+    # Cut the channel stream of the first job after PRB 1, the RE stream stays complete
+    channel, received = env.job_beats(first_stim)
+    for index in (2, 3):
+        first_stim.prbs[index].erased = True
+    first_expect = env.expect(first_stim)
+    second_expect = env.expect(second_stim)
+    env.send(first_stim, channel[:2], received)
+    env.send(second_stim)
+    await env.check_record(first_expect)
+    await env.check_record(second_expect)
+    dut._log.info("job start in mid-job: PRBs 2 and 3 of the first job erased")
+    await env.finish()
 
 
 @cocotb.test()

@@ -133,9 +133,10 @@ async def test_descriptor_ranges(dut):
     if count != rejects:
         raise CheckError(f"DESC_REJECT count {count}, expected {rejects}")
 
-    # Accept the full 273-PRB job, then flush it out of the queue
+    # Accept the full 273-PRB job, refuse its tag again, then flush it out of the queue
     full = base.with_(tag=90, first_prb=0, prb_count=273)
     await env.push(full)
+    await env.push(base.with_(tag=90), expect_reason=regs.REJ_DUP_TAG)
     flushed = env.expect(JobStim(job=full, prbs=[]), res=set())
     flushed.aborted = True
     await env.write(regs.CONTROL, regs.CONTROL_ABORT | regs.CONTROL_FLUSH)
