@@ -302,9 +302,10 @@ other.
 
 * A write needs an AW and a W transfer. They can arrive in either order or in the same
   cycle. Each one is held until the other has arrived, the write takes effect in the
-  next cycle, and B is offered in the cycle after that. ``awready`` and ``wready`` stay
-  low from the transfer of their channel until B has been accepted, so back-to-back
-  writes take effect in the order of their B responses.
+  next cycle, and B is offered in the cycle after that. An abort write (``CONTROL`` with
+  ``ABORT`` set) is the exception. Its B is offered one cycle later, see "Abort".
+  ``awready`` and ``wready`` stay low from the transfer of their channel until B has
+  been accepted, so back-to-back writes take effect in the order of their B responses.
 * A read returns the register contents of the cycle in which AR is accepted. R is
   offered in the next cycle, and ``arready`` stays low until R has been accepted.
 * An address that is not in the register map gets SLVERR. A read of it returns zero, and
@@ -752,7 +753,8 @@ A PRB is counted in a PRB field when the first RE of the PRB that leaves carries
 tdm_out writes the record one cycle after the last beat of the job's last RE has been
 taken from the output stream. The status is:
 
-* ABORTED when the job was ended by an abort before its last RE reached tdm_out;
+* ABORTED when an abort ended the job and at least one of its REs was erased by the abort
+  rule (see "Abort") or was never sent;
 * FLAGGED when any RE of the job was erased, tightened or stopped by the watchdog, or any
   PRB was rank deficient, capped, recomputed or erased;
 * OK otherwise.
@@ -950,15 +952,23 @@ with ``ABORT`` low has no effect.
      - ``FLUSH``
      - with ``ABORT``, also remove every queued job
 
+The units see the abort one cycle after the ``CONTROL`` write takes effect, and the B
+response of that write is offered one cycle after that, which is one cycle later than for
+other writes. The output then follows one rule:
+
+* an RE of an ended job leaves erased, with ``tuser`` bit 12 set, unless its first beat
+  was already valid on ``m_axis_llr`` in the first cycle in which ``s_axil_bvalid`` is
+  high for the abort write. An RE whose first beat was valid in that cycle leaves with
+  its LLRs, however long ``m_axis_llr_tready`` stays low.
+
 After the abort:
 
 * each input stream discards beats until a start-of-job beat that carries the tag of a
   job that it has not started yet;
-* every RE of an ended job that was already accepted leaves the output stream once,
-  erased, with ``tuser`` bit 12 set. REs whose beats had already been formed in tdm_out
-  leave as they were;
+* every RE of an ended job that was already accepted leaves the output stream once;
 * a PRB cut by the abort leaves short, with ``tlast`` on its last RE;
-* each ended job gets one completion record with status ABORTED;
+* each ended job gets one completion record, with status ABORTED unless every one of its
+  REs kept its LLRs under the rule above;
 * with ``FLUSH``, each removed job gets an ABORTED record with zero counts at once, in
   queue order, in the cycle after the write;
 * without ``FLUSH``, queued jobs stay queued and start normally on their start-of-job

@@ -152,6 +152,11 @@ module tdm_ctl_checker
     !repeated_tag(live, live_tag))
   else $error("two live jobs share a tag");
 
+  // The abort write answers after the ended vector is set
+  a_abort_b_late : assert property (@(posedge clk) disable iff (!rst_n)
+    abort_pulse |-> !bvalid ##1 bvalid)
+  else $error("abort write answered in the wrong cycle");
+
   // Level interrupt one cycle behind its registers
   a_irq : assert property (@(posedge clk) disable iff (!rst_n)
     1'b1 |=> irq == |($past(irq_status) & $past(irq_enable)))

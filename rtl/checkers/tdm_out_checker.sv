@@ -25,6 +25,7 @@ module tdm_out_checker
   logic beat_take;
   logic re_end;
   logic [2:0] beat_index;
+  logic re_aborted;
   logic [HELD_W-1:0] res_held;
   logic [HELD_W-1:0] records_held;
   logic [AXIS_OUT_DATA_W-1:0] keep_bits;
@@ -91,6 +92,19 @@ module tdm_out_checker
       beat_index <= beat_index + 1'b1;
     end
   end
+
+  // The abort decision of an RE holds for all its beats
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      re_aborted <= 1'b0;
+    end else if (beat_take && tuser[0]) begin
+      re_aborted <= tuser[12];
+    end
+  end
+
+  a_aborted_whole_re : assert property (@(posedge clk) disable iff (!rst_n)
+    tvalid && !tuser[0] |-> tuser[12] == re_aborted)
+  else $error("abort flag changes inside an RE");
 
   a_first_beat : assert property (@(posedge clk) disable iff (!rst_n)
     tvalid |-> tuser[0] == (beat_index == '0))

@@ -222,6 +222,7 @@ module tdm_ctl
     .write_addr     (write_addr),
     .write_data     (write_data),
     .write_error    (write_error),
+    .write_late     (abort_write),
     .read_en        (read_en),
     .read_addr      (read_addr),
     .read_data      (read_data),

@@ -27,6 +27,7 @@ module tdm_ctl_axil
   output logic [AXIL_ADDR_W-1:0]   write_addr,
   output logic [AXIL_DATA_W-1:0]   write_data,
   input  logic                     write_error,
+  input  logic                     write_late,
   output logic                     read_en,
   output logic [AXIL_ADDR_W-1:0]   read_addr,
   input  logic [AXIL_DATA_W-1:0]   read_data,
@@ -39,6 +40,7 @@ module tdm_ctl_axil
   logic aw_held;
   logic w_held;
   logic b_pending;
+  logic b_wait;
   logic r_pending;
   logic [1:0] b_resp;
   logic [1:0] r_resp;
@@ -47,8 +49,8 @@ module tdm_ctl_axil
   logic w_take;
 
   // Ready outputs, low throughout reset
-  assign s_axil_awready = rst_n && !aw_held && !b_pending;
-  assign s_axil_wready = rst_n && !w_held && !b_pending;
+  assign s_axil_awready = rst_n && !aw_held && !b_pending && !b_wait;
+  assign s_axil_wready = rst_n && !w_held && !b_pending && !b_wait;
   assign s_axil_arready = rst_n && !r_pending;
   assign aw_take = s_axil_awvalid && s_axil_awready;
   assign w_take = s_axil_wvalid && s_axil_wready;
@@ -79,14 +81,19 @@ module tdm_ctl_axil
     end
   end
 
-  // Write response
+  // Write response. A late write offers B one cycle later than the others.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       b_pending <= 1'b0;
+      b_wait <= 1'b0;
       b_resp <= RESP_OKAY;
     end else if (write_en) begin
-      b_pending <= 1'b1;
+      b_pending <= !write_late;
+      b_wait <= write_late;
       b_resp <= write_error ? RESP_SLVERR : RESP_OKAY;
+    end else if (b_wait) begin
+      b_pending <= 1'b1;
+      b_wait <= 1'b0;
     end else if (s_axil_bready) begin
       b_pending <= 1'b0;
     end

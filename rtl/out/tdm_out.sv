@@ -60,16 +60,16 @@ module tdm_out
   logic token_ready;
   tdm_llr_t token;
 
-  logic token_aborted;
   logic token_erased;
   logic [BITS_W-1:0] token_bits;
   logic [BEAT_W-1:0] token_last_beat;
   logic [KEEP_COUNT_W-1:0] token_keep_count;
   logic [RE_BYTES-1:0][LLR_W-1:0] token_bytes;
-  logic [AXIS_OUT_USER_W-1:0] token_user;
   tally_t tally;
   tally_t tally_next;
-  tdm_record_t token_record;
+  tally_t record_tally;
+  tdm_record_t cur_record;
+  logic [JOB_QUEUE_DEPTH-1:0] ended_before;
 
   logic cur_valid;
   logic cur_marker;
@@ -77,12 +77,23 @@ module tdm_out
   logic [BEAT_W-1:0] cur_beat;
   logic [BEAT_W-1:0] cur_last_beat;
   logic [AXIS_OUT_KEEP_W-1:0] cur_last_keep;
+  logic [SEQ_W-1:0] cur_seq;
+  logic [TAG_W-1:0] cur_tag;
+  logic [PRB_W-1:0] cur_prb;
+  logic cur_tightened;
+  logic cur_watchdog;
+  tdm_prb_flags_t cur_prb_flags;
+  logic cur_clipped;
+  logic [CLIP_CNT_W-1:0] cur_clip_count;
+  logic cur_erased;
+  logic cur_aborted;
+  logic cur_aborted_held;
+  logic cur_gone;
   logic [AXIS_OUT_USER_W-1:0] cur_user;
   logic cur_first_of_prb;
   logic cur_first_of_job;
   logic cur_last_of_prb;
   logic cur_last_of_job;
-  tdm_record_t cur_record;
   logic cur_final;
   logic cur_carries_record;
   logic cur_load;
@@ -136,9 +147,8 @@ module tdm_out
     token_keep_count = KEEP_COUNT_W'(token_bits - BITS_W'({token_last_beat, 4'b0000}));
   end
 
-  // Erasure and byte masking
-  assign token_aborted = ctl.ended[token.job.seq];
-  assign token_erased = token.flags.erased || token.prb_flags.erased || token_aborted;
+  // Erasure known from the token, and byte masking
+  assign token_erased = token.flags.erased || token.prb_flags.erased;
 
   always_comb begin
     for (int n = 0; n < RE_BYTES; n++) begin
@@ -146,20 +156,34 @@ module tdm_out
     end
   end
 
+  // Decide the abort on the RE's first beat and keep it for the others. The ended vector is taken
+  // from the cycle before, because the abort write answers one cycle after it is set, and an RE
+  // whose first beat is valid when that answer is given must keep its LLRs.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ended_before <= '0;
+    end else begin
+      ended_before <= ctl.ended;
+    end
+  end
+
+  assign cur_aborted = (cur_beat == '0) ? ended_before[cur_seq] : cur_aborted_held;
+  assign cur_gone = cur_erased || cur_aborted;
+
   // Flags shared by every beat of the RE
   always_comb begin
-    token_user = '0;
-    token_user[U_ERASED] = token_erased;
-    token_user[U_TIGHTENED] = token.flags.tightened && !token_erased;
-    token_user[U_WATCHDOG] = token.flags.watchdog && !token_erased;
-    token_user[U_CLIPPED] = token.clipped && !token_erased;
-    token_user[U_RANK_DEF] = token.prb_flags.rank_def;
-    token_user[U_CAPPED] = token.prb_flags.capped;
-    token_user[U_RECOMPUTED] = token.prb_flags.recomputed;
-    token_user[U_PRB_ERASED] = token.prb_flags.erased;
-    token_user[U_ABORTED] = token_aborted;
-    token_user[U_PRB +: PRB_W] = token.prb;
-    token_user[U_TAG +: TAG_W] = token.job.tag;
+    cur_user = '0;
+    cur_user[U_ERASED] = cur_gone;
+    cur_user[U_TIGHTENED] = cur_tightened && !cur_gone;
+    cur_user[U_WATCHDOG] = cur_watchdog && !cur_gone;
+    cur_user[U_CLIPPED] = cur_clipped && !cur_gone;
+    cur_user[U_RANK_DEF] = cur_prb_flags.rank_def;
+    cur_user[U_CAPPED] = cur_prb_flags.capped;
+    cur_user[U_RECOMPUTED] = cur_prb_flags.recomputed;
+    cur_user[U_PRB_ERASED] = cur_prb_flags.erased;
+    cur_user[U_ABORTED] = cur_aborted;
+    cur_user[U_PRB+:PRB_W] = cur_prb;
+    cur_user[U_TAG+:TAG_W] = cur_tag;
   end
 
   // Job counts, the marker of an ended job adds nothing but the abort
@@ -167,37 +191,40 @@ module tdm_out
     tally_t base;
     logic present;
     logic prb_start;
-    base = token.flags.first_of_job ? '0 : tally;
-    present = !token.flags.marker;
-    prb_start = present && token.flags.first_of_prb;
+    base = cur_first_of_job ? '0 : tally;
+    present = !cur_marker;
+    prb_start = present && cur_first_of_prb;
     tally_next = base;
     tally_next.re_count = base.re_count + 16'(present);
-    tally_next.erased_count = base.erased_count + 16'(present && token_erased);
+    tally_next.erased_count = base.erased_count + 16'(present && cur_gone);
     tally_next.clip_count = base.clip_count
-                          + ((present && !token_erased) ? 24'(token.clip_count) : 24'd0);
-    tally_next.capped_prbs = base.capped_prbs + PRB_W'(prb_start && token.prb_flags.capped);
+                          + ((present && !cur_gone) ? 24'(cur_clip_count) : 24'd0);
+    tally_next.capped_prbs = base.capped_prbs + PRB_W'(prb_start && cur_prb_flags.capped);
     tally_next.recomputed_prbs = base.recomputed_prbs
-                               + PRB_W'(prb_start && token.prb_flags.recomputed);
-    tally_next.rank_def_prbs = base.rank_def_prbs + PRB_W'(prb_start && token.prb_flags.rank_def);
-    tally_next.erased_prbs = base.erased_prbs + PRB_W'(prb_start && token.prb_flags.erased);
+                               + PRB_W'(prb_start && cur_prb_flags.recomputed);
+    tally_next.rank_def_prbs = base.rank_def_prbs + PRB_W'(prb_start && cur_prb_flags.rank_def);
+    tally_next.erased_prbs = base.erased_prbs + PRB_W'(prb_start && cur_prb_flags.erased);
     tally_next.flagged = base.flagged
-                       || (present && (token_erased || token.flags.tightened
-                                       || token.flags.watchdog || (token.prb_flags != '0)));
-    tally_next.aborted = base.aborted || token_aborted;
+                       || (present && (cur_gone || cur_tightened
+                                       || cur_watchdog || (cur_prb_flags != '0)));
+    tally_next.aborted = base.aborted || cur_aborted;
   end
 
+  // The counts include the RE from its first beat on
+  assign record_tally = (cur_beat == '0) ? tally_next : tally;
+
   always_comb begin
-    token_record = '0;
-    token_record.tag = token.job.tag;
-    token_record.status = tally_next.aborted ? STATUS_ABORTED
-                        : tally_next.flagged ? STATUS_FLAGGED : STATUS_OK;
-    token_record.re_count = tally_next.re_count;
-    token_record.erased_count = tally_next.erased_count;
-    token_record.clip_count = tally_next.clip_count;
-    token_record.capped_prbs = tally_next.capped_prbs;
-    token_record.recomputed_prbs = tally_next.recomputed_prbs;
-    token_record.rank_def_prbs = tally_next.rank_def_prbs;
-    token_record.erased_prbs = tally_next.erased_prbs;
+    cur_record = '0;
+    cur_record.tag = cur_tag;
+    cur_record.status = record_tally.aborted ? STATUS_ABORTED
+                      : record_tally.flagged ? STATUS_FLAGGED : STATUS_OK;
+    cur_record.re_count = record_tally.re_count;
+    cur_record.erased_count = record_tally.erased_count;
+    cur_record.clip_count = record_tally.clip_count;
+    cur_record.capped_prbs = record_tally.capped_prbs;
+    cur_record.recomputed_prbs = record_tally.recomputed_prbs;
+    cur_record.rank_def_prbs = record_tally.rank_def_prbs;
+    cur_record.erased_prbs = record_tally.erased_prbs;
   end
 
   // Beat stage: one beat per cycle into the output register
@@ -221,10 +248,16 @@ module tdm_out
       if (cur_load) begin
         cur_valid <= 1'b1;
         cur_beat <= '0;
-        tally <= token.flags.last_of_job ? '0 : tally_next;
       end else if (out_load) begin
         cur_valid <= !cur_final;
         cur_beat <= cur_beat + 1'b1;
+      end
+
+      // Count the RE on its first beat, restart after the job's last one
+      if (out_load && cur_final && cur_last_of_job) begin
+        tally <= '0;
+      end else if (out_load && cur_beat == '0) begin
+        tally <= tally_next;
       end
     end
   end
@@ -235,12 +268,22 @@ module tdm_out
       cur_bytes <= token_bytes;
       cur_last_beat <= token_last_beat;
       cur_last_keep <= AXIS_OUT_KEEP_W'((AXIS_OUT_KEEP_W + 1)'(1) << token_keep_count) - 1'b1;
-      cur_user <= token_user;
+      cur_seq <= token.job.seq;
+      cur_tag <= token.job.tag;
+      cur_prb <= token.prb;
+      cur_tightened <= token.flags.tightened;
+      cur_watchdog <= token.flags.watchdog;
+      cur_prb_flags <= token.prb_flags;
+      cur_clipped <= token.clipped;
+      cur_clip_count <= token.clip_count;
+      cur_erased <= token_erased;
       cur_first_of_prb <= token.flags.first_of_prb;
       cur_first_of_job <= token.flags.first_of_job;
       cur_last_of_prb <= token.flags.last_of_prb;
       cur_last_of_job <= token.flags.last_of_job;
-      cur_record <= token_record;
+    end
+    if (out_load && cur_beat == '0) begin
+      cur_aborted_held <= cur_aborted;
     end
   end
 
@@ -266,7 +309,7 @@ module tdm_out
     if (out_load) begin
       logic first;
       first = (cur_beat == '0);
-      m_axis_llr_tdata <= cur_bytes[BEAT_BYTES*cur_beat +: BEAT_BYTES];
+      m_axis_llr_tdata <= cur_aborted ? '0 : cur_bytes[BEAT_BYTES*cur_beat +: BEAT_BYTES];
       m_axis_llr_tkeep <= (cur_beat == cur_last_beat) ? cur_last_keep : '1;
       m_axis_llr_tuser <= cur_user;
       m_axis_llr_tuser[U_FIRST_BEAT] <= first;

@@ -1052,3 +1052,47 @@ async def test_duplicate_tags(dut):
                                       {"events": 1 << EV_ABORT, "source": 0, "reason": 1, "prb": 0,
                                        "tag": 0}]
 
+
+@cocotb.test()
+async def test_abort_response(dut):
+    """The abort write answers one cycle after the ended vector is set, other writes do not wait."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(1111)
+    for index in range(2):
+        await bench.push(good_desc(rng, tag=0x60 + index))
+    job = await bench.pop_job()
+
+    async def timed_write(addr, data):
+        """Cycles from the AW and W transfer to the first bvalid, and the ended vector of each."""
+        dut.s_axil_awaddr.value = addr
+        dut.s_axil_wdata.value = data
+        dut.s_axil_awvalid.value = 1
+        dut.s_axil_wvalid.value = 1
+        await RisingEdge(dut.clk)
+        dut.s_axil_awvalid.value = 0
+        dut.s_axil_wvalid.value = 0
+        trace = []
+        for _ in range(6):
+            await ReadOnly()
+            trace.append((int(dut.s_axil_bvalid.value), bench.unit_field("ended", UNIT_OUT, 16),
+                          int(dut.s_axil_awready.value) or int(dut.s_axil_wready.value)))
+            await RisingEdge(dut.clk)
+        dut.s_axil_bready.value = 1
+        await RisingEdge(dut.clk)
+        dut.s_axil_bready.value = 0
+        return trace
+
+    trace = await timed_write(WATCHDOG, 8)
+    first_b = [entry[0] for entry in trace].index(1)
+    bench.log.info("ordinary write: B %d cycles after the transfer", first_b + 1)
+    assert first_b == 1, f"ordinary write answered at {first_b}"
+
+    trace = await timed_write(CONTROL, 1)
+    first_b = [entry[0] for entry in trace].index(1)
+    first_ended = [entry[1] != 0 for entry in trace].index(True)
+    bench.log.info("abort write: ended set %d and B %d cycles after the transfer", first_ended + 1,
+                   first_b + 1)
+    assert trace[first_ended][1] == 1 << job["seq"], f"ended {trace[first_ended][1]:#x}"
+    assert first_b == first_ended + 1, f"B at {first_b}, ended at {first_ended}"
+    assert not any(entry[2] for entry in trace), "register port took a write before B was accepted"

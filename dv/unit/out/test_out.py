@@ -141,6 +141,8 @@ class Bench:
         self.record_ready_rate = 1.0
         self.ended = 0
         self.beat_cycles = 0
+        self.first_cycles = []
+        self.first_pending = False
 
     async def start(self):
         dut = self.dut
@@ -168,6 +170,11 @@ class Bench:
             dut.record_ready.value = int(rng.random() < self.record_ready_rate)
             dut.ended.value = self.ended
             await ReadOnly()
+            # Cycle in which each RE's first beat becomes valid
+            if int(dut.m_axis_llr_tvalid.value) and int(dut.m_axis_llr_tuser.value) & 1:
+                if not self.first_pending:
+                    self.first_cycles.append(self.cycle_count)
+                self.first_pending = not int(dut.m_axis_llr_tready.value)
             if int(dut.m_axis_llr_tvalid.value) and int(dut.m_axis_llr_tready.value):
                 self.beats.append((int(dut.m_axis_llr_tdata.value), int(dut.m_axis_llr_tkeep.value),
                                    int(dut.m_axis_llr_tuser.value), int(dut.m_axis_llr_tlast.value)))
@@ -419,3 +426,72 @@ async def test_reset_in_traffic(dut):
         await bench.run(10000, until_drained=True)
         check_in_order(bench, [tokens])
         bench.log.info("round %d: clean job after reset", round_index)
+
+
+PORT_PATTERNS = ["held", "flowing", "random"]
+
+
+@cocotb.test()
+@cocotb.parametrize(pattern=PORT_PATTERNS)
+async def test_abort_port_rule(dut, pattern):
+    """REs whose first beat is valid when the abort write answers keep their LLRs, later ones are erased."""
+    rng = random.Random(1606 + PORT_PATTERNS.index(pattern))
+    bench = Bench(dut, rng)
+    await bench.start()
+    job = make_job(rng, 4, 0xE0)
+    # One beat per RE, so that the next RE waits behind the held one and REs meet the answer cycle
+    if pattern != "random":
+        job["layers"], job["mods"] = 4, 0x0000
+    tokens = make_tokens(rng, job, [144, 144], erase_rate=0.0)
+    tokens = tokens[:200]
+    tokens[-1]["flags"]["last_of_prb"] = 1
+    tokens[-1]["flags"]["last_of_job"] = 1
+    bench.queue(tokens)
+
+    # Run into the job, then hold or keep the output going while the abort arrives
+    bench.ready_rate = {"held": 0.8, "flowing": 1.0, "random": 0.5}[pattern]
+    while len(bench.first_cycles) < 60:
+        await bench.run(1)
+    if pattern == "held":
+        bench.ready_rate = 0.0
+        await bench.run(30)
+
+    # tdm_ctl sets ended with the abort pulse and answers the write in the next cycle
+    ended_cycle = bench.cycle_count
+    answer_cycle = ended_cycle + 1
+    dut.abort_pulse.value = 1
+    bench.ended = 1 << job["seq"]
+    await bench.run(1)
+    dut.abort_pulse.value = 0
+    if pattern == "held":
+        await bench.run(30)
+        bench.ready_rate = 0.8
+    for _ in range(20000):
+        await bench.run(1)
+        if bench.records:
+            bench.ended = 0
+        if bench.records and not int(dut.busy.value):
+            break
+    bench.log.info("%s: ended in cycle %d, abort answered in cycle %d, %d REs out", pattern, ended_cycle,
+                   answer_cycle, len(bench.first_cycles))
+
+    res = bench.split_res()
+    assert len(res) == len(tokens) == len(bench.first_cycles), (
+        f"{len(res)} REs out, {len(bench.first_cycles)} first beats, {len(tokens)} sent")
+    aborted_flags = [cycle > answer_cycle for cycle in bench.first_cycles]
+    for index, (got, token) in enumerate(zip(res, tokens)):
+        expected = expected_beats(token, aborted_flags[index])
+        assert got == expected, (f"RE {index}, first beat valid in cycle {bench.first_cycles[index]}: "
+                                 f"{'erased' if aborted_flags[index] else 'LLRs'} expected")
+    assert bench.records == [expected_record(tokens, aborted_flags)], f"record {bench.records}"
+    kept = aborted_flags.index(True)
+    assert 0 < kept < len(tokens), "the abort split no RE from another"
+    if pattern == "held":
+        # The RE held on the port keeps its LLRs, the one already waiting behind it does not
+        assert bench.first_cycles[kept - 1] < ended_cycle, "no RE was held across the abort"
+        assert bench.first_cycles[kept] > answer_cycle + 20, "the next RE did not wait"
+    if pattern == "flowing":
+        assert bench.first_cycles[kept - 1] == answer_cycle, "no RE became valid in the answer cycle"
+        assert bench.first_cycles[kept] == answer_cycle + 1, "gap after the answer cycle"
+    bench.log.info("%s: %d REs with LLRs, the first erased RE became valid in cycle %d", pattern, kept,
+                   bench.first_cycles[kept])
