@@ -975,9 +975,15 @@ After the abort:
   beats.
 
 An abort also logs an ``ABORT`` event from source 0, with ``REASON`` 1 when it flushes.
-``STATUS.IDLE`` returns to 1 once the REs of the ended jobs have left and their records
-are written. After the abort, you must restart each input stream with the start-of-job
-beat of a queued job. A job pushed after the abort is processed normally.
+``STATUS.IDLE`` returns to 1 once the REs of the ended jobs have left, their records are
+written and no job is queued. After the abort, you must restart each input stream with
+the start-of-job beat of a queued job. A job pushed after the abort is processed
+normally.
+
+The recovery time of the specification, from an abort write or a rejected push to
+``STATUS.IDLE``, is measured with no other job queued. A queued job keeps
+``STATUS.IDLE`` at 0 until it has run, so with jobs queued the time to idle includes
+their processing and is not a recovery time.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
