@@ -151,6 +151,19 @@ Tests
        a clean run of the same data
      - erased PRB, framing events, recovery figure
      - DR-06, DR-07, DR-10
+   * - ``top_framing_ch_stray_job_start``, ``top_framing_re_stray_job_start``
+     - a start-of-job beat with a tag that no job has, on PRB 1 of a job
+     - erased PRB, one framing event
+     - DR-07
+   * - ``top_framing_wrong_prb``
+     - PRB 1 labelled as PRB 3 on each stream, followed by PRBs 2 and 3
+     - PRBs erased as missing, late PRBs discarded
+     - DR-07
+   * - ``top_framing_job_start_mid_job``
+     - the channel stream of a job cut after PRB 1 by the start of the next job, while the RE
+       stream of the first job is complete
+     - channel-erased PRBs at the end of a job
+     - DR-03, DR-07
    * - ``top_parity_channel``, ``top_parity_re``, ``top_parity_state``
      - one parity hit through ``INJECT`` in each buffer, against a clean run of the same data
      - erased PRB, erased RE, recomputed PRB, recovery figure
@@ -161,9 +174,14 @@ Tests
      -
    * - ``top_abort_recovery``
      - abort before the first RE, in mid-PRB and with the input complete, and a rejected push,
-       each timed to ``STATUS.IDLE``
+       each timed to ``STATUS.IDLE``, and a push that repeats a running tag
      - recovery figures for abort and bad descriptor
      - DR-08, DR-10
+   * - ``top_abort_streams_apart``
+     - abort with and without flush while the channel stream is in the second of two started
+       jobs and the RE stream in the first, a third job queued behind them
+     - marker-only job, flushed record first, queued job run after the abort
+     - DR-09
    * - throughput run
      - the full 273-PRB 8x8 64QAM job at 23 dB with the operating C, no pauses
      - cycles per vector, preprocessing cycles per PRB, no tightened RE
@@ -182,8 +200,7 @@ above 2,000 cycles.
 Not built yet
 -------------
 
-* Abort during a recompute and abort while the two input streams are in different jobs.
-* Framing errors with a wrong job tag and a start-of-job beat in mid-job.
+* Abort during a recompute.
 * Queue full and status ring full in combination with an abort.
 * ``T`` overflow in tdm_lll, which needs a channel that drives an entry of ``T`` out of s8.
 * Reset from a random initial state and a run of the testbench on Verilator for coverage.

@@ -336,3 +336,45 @@ async def test_abort_recovery(dut):
     report_recovery(env, "bad descriptor", env.cycle - start)
     await env.run_job(make_stimulus(base_job(rng, 51), 8599, ebn0_db=18.0))
     await env.finish()
+
+
+@cocotb.test()
+async def test_abort_streams_apart(dut):
+    env = await setup(dut, 96, input_gaps=0.1, backpressure=0.2)
+    rng = random.Random(96)
+    for flush in (0, 1):
+        # Put the channel stream into the second job while the RE stream is in the first
+        first = base_job(rng, 60 + 10 * flush).with_(prb_count=3)
+        second = base_job(rng, 61 + 10 * flush).with_(prb_count=2, first_prb=150)
+        queued = base_job(rng, 62 + 10 * flush).with_(prb_count=1, first_prb=200)
+        stims = [make_stimulus(job, rng.getrandbits(32), ebn0_db=18.0) for job in (first, second, queued)]
+        expects = []
+        for index, stim in enumerate(stims):
+            await env.push(stim.job)
+            expects.append(env.expect(stim, res=set() if flush and index == 2 else None))
+        channel, received = env.job_beats(stims[0])
+        env.send(stims[0], channel, received[:1])
+        second_channel, _ = env.job_beats(stims[1])
+        env.send(stims[1], second_channel, [])
+        while not (env.ch_source.idle() and env.re_source.idle()):
+            await ClockCycles(dut.clk, 1)
+        await ClockCycles(dut.clk, 200)
+
+        # Abort both started jobs
+        expects[0].aborted = expects[1].aborted = True
+        expects[2].aborted = bool(flush)
+        start = env.cycle
+        await env.write(regs.CONTROL, regs.CONTROL_ABORT | (regs.CONTROL_FLUSH if flush else 0))
+        order = [expects[2], expects[0], expects[1]] if flush else expects[:2]
+        for job_expect in order:
+            await env.check_record(job_expect)
+        dut._log.info("abort%s with the streams in different jobs: records after %d cycles, "
+                      "%d REs of the first job left", " and flush" if flush else "",
+                      env.cycle - start, expects[0].seen)
+
+        # The queued job runs normally when it was not flushed
+        if not flush:
+            env.send(stims[2])
+            await env.check_record(expects[2])
+        await env.wait_idle()
+    await env.finish()
