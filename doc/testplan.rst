@@ -117,8 +117,9 @@ Tests
      - DR-04
    * - ``top_descriptors``
      - every descriptor check once, two that fail together, the log entry and counter of every
-       rejection, the 273-PRB job accepted and flushed, PRB 272 run
-     - rejection codes 3 to 9, flush record with zero counts
+       rejection, the 273-PRB job accepted, its tag refused for a second push, the job flushed,
+       PRB 272 run
+     - rejection codes 3 to 9 and 11, flush record with zero counts
      - DR-05
    * - ``top_reset``
      - reset while REs leave and right after a push, read and write in the first cycle after
@@ -174,7 +175,7 @@ Tests
      -
    * - ``top_abort_recovery``
      - abort before the first RE, in mid-PRB and with the input complete, and a rejected push,
-       each timed to ``STATUS.IDLE``, and a push that repeats a running tag
+       each timed to ``STATUS.IDLE``
      - recovery figures for abort and bad descriptor
      - DR-08, DR-10
    * - ``top_abort_streams_apart``
