@@ -163,3 +163,14 @@ synth-$(1):
 	  --models $(MACRO_MODELS) --threads $(SYNTH_THREADS) $(call synth_groups,$(1)) -- $(call synth_files,$(1))
 endef
 $(foreach run,$(SYNTH_RUNS),$(eval $(call synth_rule,$(run))))
+
+# ----------------------------------------------------------------------------------------------------------
+# Coverage
+
+COVERAGE_BUILD := $(BUILD)/coverage
+
+.PHONY: coverage
+
+# Line, branch and cover point coverage of every registered simulator test under Verilator
+coverage:
+	@python3 dv/coverage.py --jobs $(JOBS) --build $(COVERAGE_BUILD) --tests "$(TESTS)"
