@@ -101,9 +101,9 @@ Framing details
 The interface document leaves some choices to the design. You can rely on the following:
 
 * A start-of-job beat whose tag the stream may not start never starts a job. Inside a job, the
-  stream drains to the next ``sop`` and stays in the job, so the PRB that the beat opened is
-  missing and is erased when the next PRB arrives. Where a job is expected, the stream drains in
-  the same way.
+  PRB that the stream expects is erased at once, whatever number the beat carries, and the
+  stream drains to the next ``sop`` and stays in the job. Where a job is expected, the stream
+  drains in the same way.
 * On the RE stream, a start-of-job beat waits while the started-job FIFO is empty and a job is
   queued, because the channel stream will start one. With no job queued at all, it is discarded.
 * A later job, for the RE stream, is one in the started-job FIFO behind its head or one still in

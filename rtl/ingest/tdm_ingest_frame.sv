@@ -180,10 +180,20 @@ module tdm_ingest_frame
               state_next = ST_WAIT_JOB;
             end
           end else if (soj && !first_pending) begin
-            // Stray start of job: stay in this job and drain its PRB
+            // Stray start of job: erase the expected PRB, drain it and stay in this job
             fault = 1'b1;
-            beat_ready = 1'b1;
-            state_next = ST_DRAIN;
+            cmd_valid = 1'b1;
+            cmd_kind = CMD_FILL;
+            cmd_prb = next_prb;
+            cmd_prb_end = next_prb;
+            cmd_first = (next_prb == job.first_prb);
+            cmd_last = ends_job(next_prb, last_prb);
+            if (cmd_ready) begin
+              beat_ready = 1'b1;
+              next_prb_next = next_prb + PRB_W'(1);
+              job_active_next = !ends_job(next_prb, last_prb);
+              state_next = ST_DRAIN;
+            end
           end else if (beat_prb == next_prb) begin
             cmd_valid = 1'b1;
             cmd_kind = CMD_OPEN;

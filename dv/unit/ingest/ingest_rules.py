@@ -216,11 +216,14 @@ def apply_rules(jobs, beats, beats_per_prb):
             continue
 
         # A start of a job this stream may start ends the running job, with the rest of it erased.
-        # Any other start of job is a stray beat, and the running job goes on.
+        # Any other start of job is a stray beat that erases the expected PRB, and the job goes on.
         startable = any(waiting.tag == beat.tag for waiting in pending)
         if beat.soj and job is not None:
             result.errors += 1
             if not startable:
+                emit(expected, None)
+                expected += 1
+                end_if_done()
                 draining = True
                 continue
             for prb in range(expected, job.last_prb + 1):

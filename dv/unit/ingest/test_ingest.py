@@ -475,6 +475,8 @@ async def framing_case(dut, stream, kind, seed):
         assert erased == ERASED_BY_HAND[kind], (f"erased PRBs {sorted(erased)}, "
                                                 f"expected {sorted(ERASED_BY_HAND[kind])}")
         assert {tag for tag, _, _ in units} == {job.tag for job in jobs}, "a job never left the stream"
+    if kind.startswith("stray_soj"):
+        assert env.events[ev_faulty] == 1, f"{env.events[ev_faulty]} framing events for one stray beat"
     dut._log.info("%s on the %s stream: %d/%d PRBs erased (ch/re), %d events, outputs match", kind, stream,
                   erased_ch, erased_re, env.events[ev_faulty])
 
