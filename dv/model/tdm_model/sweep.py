@@ -31,7 +31,7 @@ OPERATING_C = {
     (4, con.QAM64, 26.0): 8,
     (8, con.QPSK, 13.0): 8,
     (8, con.QAM16, 18.0): 8,
-    (8, con.QAM64, 23.0): 24,
+    (8, con.QAM64, 23.0): 64,
 }
 ACCURACY_LIMIT = {4: 1.5, 8: 4.0}
 
