@@ -46,6 +46,7 @@ VERILATOR_OPTIONS = [
 MAKE_OPTIONS = ["OPT_FAST=-O1", "OPT_SLOW=-O1", "OPT_GLOBAL=-O1"]
 
 print_lock = threading.Lock()
+children = set()
 
 
 def say(text):
@@ -191,12 +192,25 @@ def run_logged(command, log, environment=None, timeout=None):
         process = subprocess.Popen(command, cwd=ROOT, env=environment, stdout=handle,
                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                                    start_new_session=True)
+        children.add(process.pid)
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return None
+        finally:
+            children.discard(process.pid)
+
+
+def stop(number, frame):
+    """Take down every compile and simulation still running, each in its own process group."""
+    for pid in list(children):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + number)
 
 
 def first_error(log):
@@ -408,6 +422,8 @@ def main():
     arguments = parser.parse_args()
     build_root = ROOT / arguments.build
     build_root.mkdir(parents=True, exist_ok=True)
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
 
     # Select the simulator tests
     patterns = arguments.tests.split(",")
@@ -433,9 +449,11 @@ def main():
         say(f"coverage: not simulated, no RTL: {', '.join(skipped)}")
 
     # Build the models, the longest test load first, and start each one's tests as soon as it is built.
-    # The smallest model goes first of all, because the others wait for its run-time library.
+    # The model with the shortest tests, likely the smallest, goes first of all, because the others wait for
+    # its run-time library.
     builds.sort(key=lambda build: -sum(entry.timeout for entry in build.entries))
-    donor = min((build for build in builds if build.cocotb), key=lambda build: len(build.sources), default=None)
+    donor = min((build for build in builds if build.cocotb),
+                key=lambda build: sum(entry.timeout for entry in build.entries), default=None)
     builds.sort(key=lambda build: build is not donor)
     known = run_tests.load_known_failures()
     jobserver = JobServer(arguments.jobs)

@@ -8,3 +8,5 @@
 -f rtl/checkers/tdm_search_checkers.f
 -f rtl/checkers/tdm_llr_checkers.f
 -f rtl/checkers/tdm_out_checkers.f
+rtl/checkers/tdm_cover_ctl.sv
+rtl/checkers/tdm_cover_top.sv
