@@ -1,0 +1,247 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had no part in it and had
+only the requirements and the plan. A second reading of the plan and the requirements
+followed, and the changed design (job sequence numbers, the ended-job vector, marker
+tokens, the new start-of-job rules) was reviewed once more in the same way. Every finding
+below was shown with a concrete failing case. The table gives the fix and the test or run
+that covers it. Test names are those of ``make test`` unless a make target is named.
+
+Review of the plan
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-01
+     - QPSK and 256QAM layers with equal channel norms: the sorted QR puts the 256QAM
+       layer first, so its symbol is clipped and weighted as QPSK and packed as layer 0
+     - high
+     - the permutation is part of every PRB's state, and tdm_llr clips, weights and
+       un-permutes by it
+     - ``top_mixed``, ``llr``, ``qr``
+   * - DR-02
+     - the backlog watermark fired on RE-buffer occupancy, so a saturated throughput run
+       was tightened everywhere and the model could not tell which RE tripped
+     - high
+     - backlog counts REs released by the air-interface schedule minus REs started. The
+       testbench takes each RE's tightened flag from the output and a bound checker checks
+       the rule
+     - ``search_fe``, ``top_settings``, ``make throughput``
+   * - DR-03
+     - the channel stream runs ahead into job B while the RE stream is in job A, and one
+       start-of-job event served both streams
+     - medium
+     - the channel side starts jobs and fills a list of 8 started jobs, from which the RE
+       side takes its job at its own start-of-job beat
+     - ``ingest_normal``, ``top_back_to_back``
+   * - DR-04
+     - 17 one-PRB jobs finish while software reads the ring lazily, and the 17th record has
+       no slot
+     - medium
+     - a push reserves a ring slot and is rejected when queued, running and unread jobs
+       fill the ring
+     - ``ctl``, ``top_queue_ring``
+   * - DR-05
+     - a PRB count limited to 0 to 272 rejects the 273-PRB job and accepts an empty one,
+       and delta in 1/256 steps cannot encode 0.99
+     - medium
+     - count 1 to 273 with first plus count at most 273, delta in hundredths with the
+       Lovasz test scaled by 100
+     - ``ctl``, ``top_descriptors``, ``lll_unit``
+   * - DR-06
+     - a dropped RE beat early in a PRB is found only at ``tlast``, after about 100 REs
+       of that PRB have left unflagged
+     - high
+     - the RE side releases a PRB only after its last beat has passed the checks
+     - ``ingest_framing_re``, ``top_framing_re_dropped_beat``
+   * - DR-07
+     - a missing ``tlast`` made the drain swallow the next PRB and the next job's start,
+       and the block hung
+     - high
+     - a start-of-PRB flag in ``tuser``, drains that end on it, PRBs taken by their
+       received number, missing PRBs erased
+     - ``ingest_framing_ch``, ``ingest_framing_re``, ``top_framing_*``
+   * - DR-08
+     - an abort while a PRB's REs are buffered and its state is not written left REs
+       that could not be sized, and stale state of later PRBs reached the next job
+     - high
+     - job parameters travel with every token, and REs of ended jobs leave erased without
+       state
+     - ``ingest_errors``, ``search_fe``, ``top_abort_recovery``
+   * - DR-09
+     - an abort with the streams in different jobs left each stream resynchronizing to a
+       different job
+     - high
+     - an abort ends every job started on either stream, and each stream discards input
+       until the start of a job it has not started
+     - ``ingest_errors``, ``ctl``, ``top_abort_streams_apart``
+   * - DR-10
+     - a state parity hit on the last PRB needs more than 2,000 cycles from the event,
+       because one PRB's own path is longer than that
+     - high
+     - for framing and parity events the recovery time is the delay added to the idle
+       time, compared with the same stimulus without the event
+     - ``top_parity_state``, ``top_framing_*``, ``top_abort_recovery``
+   * - DR-11
+     - 16 stages of about 36 cycles gave a latency far above a global 500-cycle bank
+       switch rule, so every PRB switch stalled
+     - medium
+     - each consumer releases its own bank, and a valid bit per bank holds tokens until it
+       is loaded
+     - ``search_pipe``, ``search_fe``, ``top_back_to_back``
+   * - DR-12
+     - the thesis' near-ML ``C`` implies about 42 candidates a stage, above the 40 that
+       the 8-per-cycle enumerator takes in 5 cycles
+     - medium
+     - ``C`` is chosen with ``M = 8`` by the bit-true model, and the stage load at the
+       throughput point is reported, a miss included
+     - ``make operating-point``, ``search_pipe``
+   * - DR-13
+     - 64 data bits plus parity fit no 64-bit macro, and one port could not take stream
+       writes and QR reads
+     - low
+     - each memory lists its macro set with parity, and the channel buffer is banked by
+       PRB parity
+     - ``common_ram_macros``, ``make lint`` (macro build), ``make synth``
+
+Second reading of the plan
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SR-1
+     - the channel stream writes a PRB into the bank that tdm_qr is reading, so the
+       one-port RAM gets a read and a write in one cycle and a channel word is lost
+     - high
+     - each bank arbitrates, stream writes win, and a read waits for a free cycle
+     - ``ingest_errors``
+   * - SR-2
+     - an abort freed banks that in-flight tokens still used, and the next job's state
+       was then released by an old token
+     - high
+     - banks are released only by the last token of their PRB. An abort clears every
+       bank at once, and tokens of ended jobs pass without a bank
+     - ``search_fe``, ``top_abort_held``
+   * - SR-3
+     - one start-of-job beat with a wrong tag blocked the job queue for good
+     - high
+     - a start-of-job beat with a later queued job's tag completes the jobs ahead of it
+       as erased, and any other stray start-of-job beat is a framing error
+     - ``ingest_framing_ch``, ``top_framing_ch_stray_job_start``
+   * - SR-4
+     - a PRB erased after a second parity hit left its earlier tokens waiting in the
+       stages for a bank that never became valid
+     - high
+     - the loader marks the remaining banks of such a PRB as erased, and tokens that meet
+       the mark leave erased
+     - ``search_fe``, ``top_parity_twice``
+   * - SR-5
+     - rejected pushes wrote status records into slots reserved for accepted jobs
+     - medium
+     - a rejected push writes only the error log and the push-result register
+     - ``ctl``
+   * - SR-6
+     - an abort in mid-PRB left the output packet open, and the next job joined it
+     - medium
+     - the last accepted RE of a cut PRB closes it, so the output gives ``tlast``
+     - ``out``, ``ingest_errors``, ``top_abort_held``
+
+Review of the changed design
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - CR-01
+     - an all-erased PRB's tokens passed a consumer before its bank was loaded, so the
+       bank was never released and later PRBs used lagging coefficients
+     - high
+     - every token whose PRB has a state entry waits for its bank, erased or not. Banks
+       carry the sequence number and PRB of their contents, and a checker matches them
+     - ``search_fe``, ``search_pipe``
+   * - CR-02
+     - an abort left banks loaded for a PRB that never had a token, and the next job used
+       them
+     - high
+     - an abort clears every bank, the loader's entry and the state buffer
+     - ``search_fe``, ``top_abort_recovery``
+   * - CR-03
+     - after a flush, software popped the records and pushed a job whose sequence number
+       was still held by the draining job
+     - high
+     - a sequence number is live from the push to its record, and a push that would reuse
+       a live one is rejected
+     - ``ctl``
+   * - CR-04
+     - a stray start-of-job beat ended the running job and shifted every later job onto
+       the previous job's data
+     - high
+     - a start-of-job beat ends a job only with the tag of a job the stream may start,
+       and any other is a framing error
+     - ``ingest_framing_ch``, ``ingest_framing_re``, ``top_framing_job_start_mid_job``
+   * - CR-05
+     - a recompute request deadlocked behind a full state buffer
+     - high
+     - tdm_qr and tdm_lll drop every PRB without a committed entry, redo the recompute
+       first and replay the dropped PRBs in order
+     - ``qr``, ``lll_unit``, ``recompute``
+   * - CR-06
+     - an abort gave a job whose closing token had already left a second one
+     - high
+     - tdm_ingest closes every started job exactly once
+     - ``ingest_abort``
+   * - CR-07
+     - a job's record was written while work of its sequence number was still held in
+       preprocessing, which later looked live again
+     - high
+     - an abort flushes all preprocessing and every bank in its own cycle, because all of
+       that work belongs to ended jobs
+     - ``top_abort_recovery``, ``state_buf``
+   * - CR-08
+     - a state parity hit on a PRB that needs many LLL swaps adds more than 2,000 cycles
+     - medium
+     - measured and listed with its figure when missed
+     - ``top_parity_state``
+   * - CR-09
+     - the idle bit could not show recovery while other jobs were queued
+     - medium
+     - abort and bad-descriptor recovery are measured with no other job queued
+     - ``top_abort_recovery``
+   * - CR-10
+     - skipped PRB numbers put many PRBs into one channel-buffer bank in a row, so a read
+       waited without bound
+     - medium
+     - a waiting read wins its bank after at most 33 stream writes to it
+     - ``ingest_errors``
+   * - CR-11
+     - which REs of an ended job still carry LLRs depended on internal state
+     - low
+     - an RE of an ended job leaves erased unless its first beat was already valid when
+       the abort write is answered
+     - ``out``, ``top_abort_held``
+   * - CR-12
+     - queued jobs with one tag made start-of-job matching ambiguous
+     - low
+     - tags are unique among queued and running jobs, and a repeated tag is rejected
+     - ``ctl``
