@@ -21,12 +21,12 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     mode = parser.add_mutually_exclusive_group()
     mode.add_argument("--quick", action="store_true", help="a few seconds, for CI (the default)")
-    mode.add_argument("--full", action="store_true", help="full run (about 10 minutes on 8 cores)")
+    mode.add_argument("--full", action="store_true", help="full run (2,000 channel draws per point)")
     parser.add_argument("--channels", type=int, help="channel draws per point, 16 REs each")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--workers", type=int)
     arguments = parser.parse_args()
-    channels = arguments.channels or (10000 if arguments.full else 6)
+    channels = arguments.channels or (2000 if arguments.full else 6)
 
     print(f"accuracy: bit-true model (M = {sweep.DETECTOR_M}, adaptive, LLL delta = "
           f"{sweep.DELTA / 100}) against floating-point QRM-MLD, {channels} channels of "

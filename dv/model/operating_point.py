@@ -39,7 +39,7 @@ def histogram_table(tally, key, layers, vectors):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--full", action="store_true", help="full run (about 10 minutes on 8 cores)")
+    parser.add_argument("--full", action="store_true", help="full run (3,000 channel draws per point)")
     parser.add_argument("--channels", type=int, help="channel draws per point, 16 REs each")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--workers", type=int)
