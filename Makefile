@@ -174,3 +174,12 @@ COVERAGE_BUILD := $(BUILD)/coverage
 # Line, branch and cover point coverage of every registered simulator test under Verilator
 coverage:
 	@python3 dv/coverage.py --jobs $(JOBS) --build $(COVERAGE_BUILD) --tests "$(TESTS)"
+
+# Formal proofs
+FORMAL_BUILD := $(BUILD)/formal
+PROOFS ?= *
+
+.PHONY: formal
+
+formal:
+	@python3 dv/formal/run_formal.py --jobs $(JOBS) --build $(FORMAL_BUILD) --proofs "$(PROOFS)"

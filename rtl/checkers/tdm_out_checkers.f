@@ -1,1 +1,2 @@
 rtl/checkers/tdm_out_checker.sv
+rtl/checkers/tdm_out_order_sva.sv

@@ -1,0 +1,24 @@
+[tasks]
+depth4 prove
+depth3 prove
+depth1 prove
+depth4_registered prove
+depth3_registered prove
+
+[options]
+prove: mode prove
+
+[engines]
+abc pdr
+
+[script]
+depth4: read_slang tdm_fifo.sv tdm_fifo_formal.sv --top tdm_fifo_formal -G DEPTH=4 -G FWFT=1
+depth3: read_slang tdm_fifo.sv tdm_fifo_formal.sv --top tdm_fifo_formal -G DEPTH=3 -G FWFT=1
+depth1: read_slang tdm_fifo.sv tdm_fifo_formal.sv --top tdm_fifo_formal -G DEPTH=1 -G FWFT=1
+depth4_registered: read_slang tdm_fifo.sv tdm_fifo_formal.sv --top tdm_fifo_formal -G DEPTH=4 -G FWFT=0
+depth3_registered: read_slang tdm_fifo.sv tdm_fifo_formal.sv --top tdm_fifo_formal -G DEPTH=3 -G FWFT=0
+prep -top tdm_fifo_formal
+
+[files]
+../../rtl/common/tdm_fifo.sv
+tdm_fifo_formal.sv
