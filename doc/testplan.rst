@@ -55,7 +55,7 @@ The tests are registered in ``dv/top/tests.toml``. You run them with
 minutes on 8 cores. Every test uses a fixed seed and logs each job, each record and its
 figures as it runs.
 
-The throughput target runs outside CI, because a full carrier takes about 15 minutes of
+The throughput target runs outside CI, because a full carrier takes 20 to 40 minutes of
 simulation:
 
 .. code-block:: sh
@@ -197,6 +197,43 @@ backpressure. For an abort and a rejected push, it is the time from the write to
 idle time of the faulty job minus that of a clean job with the same data, both counted from
 the first queued beat. Each test logs its figure as "recovery figure for ..." and fails
 above 2,000 cycles.
+
+Measured figures
+----------------
+
+The throughput run (``python3 dv/top/throughput.py``, 273 PRBs, C = 24, M = 8) checked all
+39,312 REs bit-exact and gave the following figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured
+     - target
+   * - cycles per vector
+     - 5.776
+     - at most 6.0
+   * - tdm_qr busy cycles per PRB
+     - 820.2
+     -
+   * - tdm_lll busy cycles per PRB
+     - 825.0
+     -
+   * - preprocessing cycles per PRB
+     - 825.0
+     - at most 800 (missed)
+   * - tightened REs
+     - 0
+     - 0
+
+Note that the busy counters include the cycles in which a unit holds a finished PRB that the
+full state buffer cannot take yet. In this saturated run the search sets the pace at about
+830 cycles per PRB, so both busy figures follow it rather than the preprocessing time itself.
+
+The recovery figures of the CI tests were at most 1,219 cycles for an abort (with the input
+complete), 26 cycles for a rejected push and 0 cycles added for an RE framing error or an
+RE-buffer parity hit. A channel-buffer parity hit shortened the run. The figures for the
+channel framing errors and the state-buffer parity hit are missing, because those tests fail.
 
 Not built yet
 -------------
