@@ -806,7 +806,7 @@ keeps the details of the first 16 unread reports.
      - the backlog watermark tightens a PRB
    * - 10
      - ``PRB_ERASED``
-     - a PRB is erased
+     - the first RE of a PRB flagged erased leaves the output stream (source tdm_out)
    * - 11
      - ``DESC_REJECT``
      - a push is rejected

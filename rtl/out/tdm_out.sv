@@ -80,6 +80,8 @@ module tdm_out
   logic [SEQ_W-1:0] cur_seq;
   logic [TAG_W-1:0] cur_tag;
   logic [PRB_W-1:0] cur_prb;
+  logic erased_event;
+  logic [TAG_W+PRB_W-1:0] erased_info;
   logic cur_tightened;
   logic cur_watchdog;
   tdm_prb_flags_t cur_prb_flags;
@@ -353,9 +355,21 @@ module tdm_out
     end
   end
 
+  // Erased PRB event on the PRB's first RE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      erased_event <= 1'b0;
+      erased_info <= '0;
+    end else begin
+      erased_event <= out_load && (cur_beat == '0) && !cur_marker && cur_first_of_prb
+                    && cur_prb_flags.erased;
+      erased_info <= {cur_tag, cur_prb};
+    end
+  end
+
   assign ctl.prb_done = re_done;
   assign ctl.busy = token_valid || cur_valid || out_valid || record_valid;
-  assign ctl.event_hit = '0;
-  assign ctl.event_info = '0;
+  assign ctl.event_hit = NUM_EVENTS'(erased_event) << EV_PRB_ERASED;
+  assign ctl.event_info = erased_info;
 
 endmodule
