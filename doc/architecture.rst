@@ -62,6 +62,9 @@ modports, and all widths and field layouts are placed in ``tdm_pkg``. The interf
    * - ``tdm_chan_rd_if``
      - channel-buffer reads with request and grant
      - tdm_qr to tdm_ingest
+   * - ``tdm_pre_if``
+     - flush for a recompute, and commit reports
+     - tdm_qr and tdm_lll
    * - ``tdm_state_wr_if``
      - state words, commit, redo and drop
      - tdm_lll to tdm_state_buf
