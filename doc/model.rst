@@ -1,0 +1,454 @@
+Reference model
+===============
+
+The reference model is a Python package, ``tdm_model`` in ``dv/model``, built on NumPy. It
+holds a bit-true version of the detector that implements the numerics document literally,
+a floating-point version of the same detector, a floating-point QRM-MLD that serves as the
+near-ML baseline, and a job-level transaction model of the ports. It was written from the
+numerics and interface documents and the reference thesis on lattice-reduction-aided MIMO
+detection, without the RTL. Where the model and the RTL disagree, those documents decide
+which one is fixed.
+
+Every testbench takes its expected values from this package. Put ``dv/model`` on
+``PYTHONPATH`` and import from ``tdm_model``.
+
+Package contents
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``fixed``
+     - the operators ``rnd``, ``fl``, ``sat``, ``usat``, ``cmul``, ``cmulc`` and
+       ``rsqrt(x) -> (mant, k)`` with its ROM (``rsqrt_full`` also returns ``xn``)
+   * - ``constellation``
+     - modulation codes, PAM sizes, ``c`` and ``c^2`` in u16.16, TS 38.211 mapping
+       (``map_bits``, ``demap_symbols``, ``modulate``)
+   * - ``job``
+     - ``Job`` (the descriptor fields of ``tdm_job_t``) and ``Config`` (the global
+       settings of ``tdm_cfg_t`` with their reset values)
+   * - ``bittrue``
+     - the unit functions and the per-RE chain
+   * - ``reduction``
+     - the fixed-point LLL of the numerics document, used by ``bittrue.lll``
+   * - ``floating``
+     - the floating-point detector and QRM-MLD
+   * - ``stimulus``
+     - channels, symbols, noise and their quantization to the input formats
+   * - ``stream``
+     - input and output beats, ``tuser`` fields, beat packing and parsing
+   * - ``framing``
+     - the framing checks of one input stream applied to a beat sequence
+   * - ``transaction``
+     - expected output REs and completion records of a job
+   * - ``sweep``
+     - the sweep points, the operating ``C`` table and the runs behind the two scripts
+
+Data conventions
+----------------
+
+Python ints are used wherever a product can exceed 63 bits (QR, LLL, reciprocals). The
+search, the front end and tdm_llr work on int64 NumPy arrays, whose bounds are checked
+against the formats of the numerics document, and they process many REs of one PRB at
+once.
+
+* A complex integer is a pair ``(re, im)``. Arrays of them are int64 with a last axis of
+  2, for example ``R`` is ``(8, 8, 2)`` with ``R[j, k] = (re, im)``. Entries at or above
+  the layer count are zero.
+* A channel is ``H[a, l]`` of shape ``(8, 8, 2)`` in s16.12, and a received vector is
+  ``y[a]`` of shape ``(8, 2)``. Functions that take them also accept complex arrays of
+  integer values.
+* ``y_red`` and the symbols of a candidate are given per real level, shape ``(16,)``, with
+  level ``2j`` the real part and level ``2j+1`` the imaginary part of sorted component
+  ``j``. ``y0`` is given per component, shape ``(8, 2)``.
+* A survivor list is a list of ``(metric, symbols)`` in key order, where ``symbols`` is a
+  tuple of 16 ints.
+* Reciprocals and the gain are ``(mant, shift)`` tuples. Flags are ints 0 or 1.
+
+Unit functions
+--------------
+
+These names and signatures are stable, so unit testbenches can import them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - function
+     - returns
+   * - ``qr(H, nvar, job, erased=False)``
+     - ``QrState`` with ``perm`` (8 entries, 0 past the layer count), ``R``, ``rcp``,
+       ``Qh`` (``(8, 8, 2)``, row ``j`` is ``Q1^H`` row ``j``), ``s``, ``reg`` (8 ints),
+       ``gain``, ``rank_def`` and ``erased``. An erased PRB is all zero, ``perm`` and
+       ``gain`` included
+   * - ``lll(qr_state, job)``
+     - ``PrbState``, the ``QrState`` fields plus ``R_red``, ``Qh_red``, ``s_red``, ``T``,
+       ``T_inv``, ``rcp_red``, ``swaps``, ``capped`` (the cap ended the loop) and
+       ``overflow``. ``prb_capped`` is the header flag, the OR of the two. With
+       ``lll_en = 0`` or one layer the reduced fields equal the QR ones and ``T = I``
+   * - ``prepare(H, nvar, job, erased=False)``
+     - ``lll(qr(...), job)``
+   * - ``zero_state(layers)``
+     - the state of an erased PRB
+   * - ``frontend(state, y)``
+     - ``(y0, y_red)``
+   * - ``stage(level, survivors, y_red, state, job, c_eff, watchdog_limit)``
+     - ``(survivors_out, watchdog_fired)``. Levels at or above ``2L`` pass the list
+       unchanged, and level ``2L-1`` starts from the root
+   * - ``search(state, y_red, job, c_eff, watchdog_limit)``
+     - ``SearchResult`` with ``count``, ``metrics``, ``symbols`` (key order),
+       ``watchdog`` and ``loads`` (candidates enumerated at each level before the
+       watchdog cut, indexed by level)
+   * - ``llr(state, y0, final_list, job, llr_clip)``
+     - ``LlrResult`` with ``llr`` (64 signed ints in output order, zero past the byte
+       count), ``byte_count``, ``clip_count``, ``clipped`` and ``best`` (list index of
+       the best candidate)
+   * - ``detect_re(state, y, job, cfg=None, tightened=False, erased=False)``
+     - ``ReResult`` with ``llr``, ``byte_count``, ``erased``, ``tightened``,
+       ``watchdog``, ``clipped`` and ``clip_count``
+
+The batch forms ``frontend_batch``, ``stage_batch``, ``search_batch``, ``llr_batch`` and
+``detect_batch`` take a leading RE axis and run the same arithmetic. The test suite checks
+them against literal scalar forms of the numerics document.
+
+Transaction model
+-----------------
+
+``transaction.run_job(job, prbs, cfg, tightened, aborted_from, accepted)`` gives the
+expected ``OutRe`` list of a job in output order and its completion ``Record``. Each PRB
+is a ``PrbInput`` with the channel, ``nvar`` and 144 received vectors, and with the
+errors to inject: ``ch_erased`` (channel framing or channel-buffer parity), ``re_erased``
+(RE framing), ``re_parity`` (RE indices read with an RE-buffer parity error) and
+``state_parity`` (one hit recomputes the PRB, a second erases it). Whether an RE is
+tightened depends on timing, so you pass the flags read from the output in
+``tightened``. For an abort, REs from index ``aborted_from`` on leave erased with the
+aborted flag, and the job ends after ``accepted`` REs.
+
+``JobResult.beats()`` packs the REs into output beats with ``tdata``, ``tkeep``,
+``tuser`` and ``tlast``, and ``stream.parse_out`` turns captured beats back into
+``OutRe`` objects. ``Record.words()`` gives ``REC0`` to ``REC4``. ``input_beats(job,
+prbs)`` builds both input streams of a job, and ``framing.FramingModel`` applies the
+framing rules to a beat sequence of one stream, which ``framing.combine`` turns into
+``PrbInput`` objects.
+
+The model fixes the PRB flags of an aborted RE at zero, because the front end sends such
+an RE without loading its PRB state. A PRB erased by a second state parity hit carries
+both the recomputed and the erased flag.
+
+Floating-point models
+---------------------
+
+``floating.detect(H, nvar, y, job)`` runs the detector in floating point: column scaling
+and MMSE extension, sorted MGS, the complex LLL with the descriptor's ``delta`` and swap
+cap (the same loop order as the bit-true LLL), the K-best search with Schnorr-Euchner
+order and adaptive child counts, back-mapping with clipping, the exact metric and
+max-log LLRs. ``floating.complex_lll`` is also used to check the swap decisions of the
+bit-true LLL.
+
+``floating.qrm_mld(H, y, job, m)`` is the baseline. It decomposes the channel into real
+and imaginary columns, runs a sorted real QR of the unextended channel and keeps the
+``m`` best paths at every real level, expanding each into every PAM value. The values of
+``m`` come from the reference thesis (section 2.5) and are in ``floating.QRM_M``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - system
+     - QPSK
+     - 16QAM
+     - 64QAM
+   * - 4x4
+     - 8
+     - 16
+     - 64
+   * - 8x8
+     - 16
+     - 64
+     - 128
+
+Stimulus
+--------
+
+``stimulus.rayleigh_channel`` draws i.i.d. complex Gaussian entries with
+``E|h|^2 = 1/2``, so that an 8-layer received vector keeps about 5.6 standard deviations
+of headroom in s16.12. Symbols have unit average energy (TS 38.211 normalization).
+Eb/N0 follows the reference thesis (section 2.2), which defines it per transmit layer, so
+the complex noise variance per receive antenna is
+``N0 = E|h|^2 / (bits per layer * Eb/N0)``. With mixed modulations the mean bits per
+layer is used.
+
+Channel and received values are rounded to s16.12 and saturated to 16 bits. ``nvar``
+is ``sigma^2 * 2^18`` rounded and saturated to u16. The floating-point detectors get the
+unquantized values, and the bit-true model gets the quantized ones.
+
+Running the tests
+-----------------
+
+The model's own tests are registered in ``dv/model/tests.toml`` and run with the rest of
+the regression (``make test``, or ``make test TESTS=model`` alone). You can also run
+``python3 -m pytest -q dv/model/tests``. They compare the batch arithmetic with literal
+forms of the numerics document, check the QR and LLL invariants, agreement of the
+bit-true and floating-point LLL, the mapping against py3gpp ``nrSymbolModulate``, LLR
+signs against py3gpp ``nrSymbolDemodulate`` on an identity channel (QPSK and 16QAM, the
+modulations it supports), the beats, the framing rules and the job model, and they run
+both scripts below in their quick mode.
+
+Sweep points
+------------
+
+The accuracy target names 16, 21 and 26 dB at 4x4 and 13, 18 and 23 dB at 8x8 for QPSK,
+16QAM and 64QAM. The reference thesis uses these values per modulation (section 5.5.1),
+QPSK at the lowest and 64QAM at the highest, so the model runs six points. Every point
+uses M = 8, adaptive expansion, LLL with delta 0.75 and 16 REs per channel draw.
+
+Operating point
+---------------
+
+``dv/model/operating_point.py`` picks the expansion constant ``C`` at every sweep point.
+It runs the bit-true model over the ``C`` values 0.5, 1, 1.5, 2, 3, 4, 6 and 8 (u8.4 codes
+8 to 128) and over fixed expansion, all on the same channels and noise. It picks the
+smallest ``C`` whose hard decisions equal those of fixed expansion on every bit and whose
+LLR bytes differ from them on at most 0.5 % of the REs. Adaptive expansion then costs no
+bit error against fixed expansion in the run. The picked values are kept in
+``sweep.OPERATING_C``, and the script reports any point where its pick differs from that
+table. It then prints the candidate histogram of every stage at 8x8 64QAM 23 dB and
+compares the mean stage load with the budget of 40 candidates.
+
+Run ``python3 dv/model/operating_point.py --full`` for the full study (3,000 channel draws
+or 48,000 vectors per point, which took 30 minutes on a shared 8-core machine) or leave
+out ``--full`` for a quick check. ``--channels``, ``--seed`` and ``--workers`` override
+the run size, the seed (1) and the number of worker processes (8).
+
+The results below were measured with ``python3 dv/model/operating_point.py --full``
+(seed 1, 48,000 vectors per point). The load is the count of candidates that a stage
+enumerates for one RE, averaged over the REs. The mean is taken over the stages below the
+top used level, because the top level always expands the root into M = 8 children.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - picked ``C`` (code)
+     - bit errors at ``C``
+     - bit errors, fixed expansion
+     - mean stage load
+     - busiest stage
+   * - 4x4 QPSK 16 dB
+     - 0.5 (8)
+     - 0
+     - 0
+     - 8.00
+     - 8.03
+   * - 4x4 16QAM 21 dB
+     - 0.5 (8)
+     - 0
+     - 0
+     - 8.58
+     - 10.06
+   * - 4x4 64QAM 26 dB
+     - 0.5 (8)
+     - 0
+     - 0
+     - 11.74
+     - 14.13
+   * - 8x8 QPSK 13 dB
+     - 0.5 (8)
+     - 0
+     - 0
+     - 8.00
+     - 8.02
+   * - 8x8 16QAM 18 dB
+     - 0.5 (8)
+     - 0
+     - 0
+     - 8.47
+     - 10.04
+   * - 8x8 64QAM 23 dB
+     - 4.0 (64)
+     - 112
+     - 112
+     - 15.31
+     - 15.86
+
+At 8x8 QPSK 13 dB and 8x8 16QAM 18 dB the LLR bytes of ``C`` = 0.5 differ from those of
+fixed expansion on 0.33 % and 0.03 % of the REs, with the same hard decisions. At
+8x8 64QAM 23 dB every ``C`` below 4.0 changes hard decisions (14 bits at 1.5 to 3.0).
+
+Candidate loads per stage at 8x8 64QAM 23 dB with ``C`` = 4.0 (48,000 REs) follow. Level
+15 is the root expansion. The p99 column is the load that 99 % of the REs stay at or
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - level
+     - mean
+     - p99
+     - max
+   * - 15
+     - 8.00
+     - 8
+     - 8
+   * - 14
+     - 15.09
+     - 18
+     - 34
+   * - 13
+     - 15.37
+     - 28
+     - 60
+   * - 12
+     - 15.62
+     - 41
+     - 64
+   * - 11
+     - 15.81
+     - 46
+     - 64
+   * - 10
+     - 15.83
+     - 47
+     - 64
+   * - 9
+     - 15.86
+     - 47
+     - 64
+   * - 8
+     - 15.75
+     - 45
+     - 64
+   * - 7
+     - 15.67
+     - 44
+     - 64
+   * - 6
+     - 15.53
+     - 39
+     - 64
+   * - 5
+     - 15.43
+     - 34
+     - 64
+   * - 4
+     - 15.31
+     - 25
+     - 63
+   * - 3
+     - 15.22
+     - 18
+     - 61
+   * - 2
+     - 15.14
+     - 15
+     - 57
+   * - 1
+     - 14.07
+     - 14
+     - 56
+   * - 0
+     - 14.02
+     - 14
+     - 49
+
+The mean load over all 16 stages is 14.86 candidates and the busiest stage averages
+15.86, so the budget of 40 candidates per stage is met with a wide margin. In every
+stage at least 95 % of the REs need 16 candidates or fewer, which is two batches of 8.
+The full histograms are printed by the script.
+
+Accuracy
+--------
+
+``dv/model/accuracy.py`` measures the hard-decision BER of the bit-true model at the
+operating ``C`` and of QRM-MLD with the thesis' M on the same bits. A positive LLR
+decides bit 0. The ratio is the model's error count over the baseline's. A point is met
+when the model makes at most the limit (1.5 at 4x4, 4 at 8x8) times the baseline's
+errors, so a point where the baseline makes no error is met only when the model makes
+none either. Every point with fewer than 100 errors from either detector is named, and
+misses are printed on a list. The exit status is 1 when there is a miss.
+
+Run ``python3 dv/model/accuracy.py --full`` for the full measurement (2,000 channel
+draws per point) and ``python3 dv/model/accuracy.py --quick`` for the quick mode of a
+few seconds that the test suite runs. ``--channels``, ``--seed`` and ``--workers`` are
+also accepted.
+
+The results below were measured with ``python3 dv/model/accuracy.py --full`` (seed 1,
+2,000 channel draws or 32,000 vectors per point, 8 minutes on a shared 8-core machine).
+The channel draws are the first 2,000 of the operating-point study.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - ``C``
+     - QRM-MLD M
+     - bits
+     - model errors
+     - model BER
+     - QRM-MLD errors
+     - limit
+     - result
+   * - 4x4 QPSK 16 dB
+     - 0.5
+     - 8
+     - 256,000
+     - 0
+     - 0
+     - 0
+     - 1.5
+     - met
+   * - 4x4 16QAM 21 dB
+     - 0.5
+     - 16
+     - 512,000
+     - 0
+     - 0
+     - 0
+     - 1.5
+     - met
+   * - 4x4 64QAM 26 dB
+     - 0.5
+     - 64
+     - 768,000
+     - 0
+     - 0
+     - 0
+     - 1.5
+     - met
+   * - 8x8 QPSK 13 dB
+     - 0.5
+     - 16
+     - 512,000
+     - 0
+     - 0
+     - 0
+     - 4
+     - met
+   * - 8x8 16QAM 18 dB
+     - 0.5
+     - 64
+     - 1,024,000
+     - 0
+     - 0
+     - 0
+     - 4
+     - met
+   * - 8x8 64QAM 23 dB
+     - 4.0
+     - 128
+     - 1,536,000
+     - 62
+     - 4.0e-5
+     - 0
+     - 4
+     - miss
+
+At these points both detectors make very few errors, so no point reaches 100 errors from
+both detectors and the ratio is not resolved anywhere. The five points without errors are
+met only in the sense that neither detector erred in the bits that were run. The miss at
+8x8 64QAM 23 dB comes from two channel draws (45 and 17 bit errors) on which the
+floating-point detector with the same M makes no error. Both PRBs are flagged rank
+deficient, because the residual norm of the last pivot falls below the floor of the
+numerics document once the columns carry the 64QAM scale. About 1 % of the PRBs at this
+point are flagged so. In these PRBs ``y0`` differs from its floating-point value by up to
+0.05, which is a large part of the last diagonal entry (0.031 after the floor).
