@@ -6,17 +6,18 @@ module tdm_llr_checker
   input logic                        clk,
   input logic                        rst_n,
   input logic                        take_re,
-  input logic                        take_closer,
   input logic                        needs_bank,
   input logic                        token_bank,
+  input logic [SEQ_W+PRB_W-1:0]      token_tag,
+  input logic [1:0][SEQ_W+PRB_W-1:0] bank_tag,
   input logic                        issue_free,
   input logic [1:0]                  bank_valid,
   input logic [1:0]                  closing,
   input logic                        wr_valid,
   input logic                        wr_bank,
   input logic                        set_valid,
-  input logic [1:0]                  release_valid,
-  input logic [1:0]                  release_bank,
+  input logic                        release_valid,
+  input logic                        release_bank,
   input logic                        out_valid,
   input logic                        out_ready,
   input logic [$bits(tdm_llr_t)-1:0] out_data
@@ -45,6 +46,12 @@ module tdm_llr_checker
     take_re && needs_bank |-> bank_valid[token_bank] && !closing[token_bank])
   else $error("token took bank %0d before it was loaded", token_bank);
 
+  a_bank_tag : assert property (@(posedge clk) disable iff (!rst_n)
+    take_re && needs_bank |-> bank_tag[token_bank] == token_tag)
+  else $error("token of seq %0d PRB %0d used bank %0d loaded for seq %0d PRB %0d",
+              token_tag[PRB_W+:SEQ_W], token_tag[PRB_W-1:0], token_bank,
+              bank_tag[token_bank][PRB_W+:SEQ_W], bank_tag[token_bank][PRB_W-1:0]);
+
   a_write_free_bank : assert property (@(posedge clk) disable iff (!rst_n)
     wr_valid |-> !bank_valid[wr_bank])
   else $error("word written into bank %0d while it is valid", wr_bank);
@@ -53,19 +60,13 @@ module tdm_llr_checker
     set_valid |-> !bank_valid[wr_bank])
   else $error("bank %0d set valid twice", wr_bank);
 
-  for (genvar port = 0; port < 2; port++) begin : g_release
-    a_release_valid_bank : assert property (@(posedge clk) disable iff (!rst_n)
-      release_valid[port] |-> bank_valid[release_bank[port]])
-    else $error("bank %0d released while not valid", release_bank[port]);
-  end
+  a_release_valid_bank : assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid |-> bank_valid[release_bank])
+  else $error("bank %0d released while not valid", release_bank);
 
   a_one_issue : assert property (@(posedge clk) disable iff (!rst_n)
     take_re |-> issue_free)
   else $error("RE taken while the issue stage is busy");
-
-  a_closer_alone : assert property (@(posedge clk) disable iff (!rst_n)
-    !(take_re && take_closer))
-  else $error("RE and closing marker taken together");
 
   // Erased words carry no LLR and no clip count
   a_erased_zero : assert property (@(posedge clk) disable iff (!rst_n)
@@ -82,9 +83,10 @@ bind tdm_llr tdm_llr_checker u_llr_checker (
   .clk(clk),
   .rst_n(rst_n),
   .take_re(take_re),
-  .take_closer(take_closer),
   .needs_bank(needs_bank),
   .token_bank(token.flags.bank),
+  .token_tag({token.job.seq, token.prb}),
+  .bank_tag(bank_tag),
   .issue_free(issue_free),
   .bank_valid(bank_valid),
   .closing(closing),
@@ -92,7 +94,7 @@ bind tdm_llr tdm_llr_checker u_llr_checker (
   .wr_bank(load.wr_bank),
   .set_valid(load.set_valid),
   .release_valid(release_valid),
-  .release_bank(release_bank),
+  .release_bank(meta_out.bank),
   .out_valid(llr_o.valid),
   .out_ready(llr_o.ready),
   .out_data(llr_o.data)

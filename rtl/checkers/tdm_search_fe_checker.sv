@@ -14,11 +14,13 @@ module tdm_search_fe_checker
   input logic                        handshake,
   input logic                        y0_full,
   input logic                        take_token,
-  input logic                        take_closer,
-  input logic                        closes_backed,
-  input logic                        need_fe_bank,
-  input logic                        fe_loaded,
-  input logic                        all_loaded,
+  input logic                        dead,
+  input logic                        marker,
+  input logic                        no_state,
+  input logic                        context_alloc,
+  input logic                        context_loaded,
+  input logic [SEQ_W+PRB_W-1:0]      context_tag,
+  input logic [SEQ_W+PRB_W-1:0]      token_tag,
   input logic                        issue_free,
   input logic                        tight,
   input logic                        tight_new
@@ -61,15 +63,21 @@ module tdm_search_fe_checker
 
   // Bank rules
   a_own_bank : assert property (@(posedge clk) disable iff (!rst_n)
-    take_token && need_fe_bank |-> fe_loaded)
-  else $error("RE started before the front end bank was loaded");
+    take_token && !dead |-> context_alloc && context_loaded)
+  else $error("RE with state started before the front end bank was loaded");
 
-  a_close_loaded : assert property (@(posedge clk) disable iff (!rst_n)
-    (take_token && closes_backed) || take_closer |-> all_loaded)
-  else $error("PRB closed before every consumer held its bank");
+  a_bank_tag : assert property (@(posedge clk) disable iff (!rst_n)
+    take_token && !dead |-> context_tag == token_tag)
+  else $error("token of seq %0d PRB %0d used the context of seq %0d PRB %0d",
+              token_tag[PRB_W+:SEQ_W], token_tag[PRB_W-1:0], context_tag[PRB_W+:SEQ_W],
+              context_tag[PRB_W-1:0]);
+
+  a_marker_no_state : assert property (@(posedge clk) disable iff (!rst_n)
+    take_token && marker |-> no_state)
+  else $error("marker record without no_state");
 
   a_one_issue : assert property (@(posedge clk) disable iff (!rst_n)
-    take_token || take_closer |-> issue_free)
+    take_token |-> issue_free)
   else $error("token issued while the issue stage was busy");
 
   // Backlog trigger and flags
@@ -103,11 +111,13 @@ bind tdm_search_fe tdm_search_fe_checker u_fe_checker (
   .handshake(handshake),
   .y0_full(y0_full),
   .take_token(take_token),
-  .take_closer(take_closer),
-  .closes_backed(closes_backed),
-  .need_fe_bank(need_fe_bank),
-  .fe_loaded(head_context.fe_loaded),
-  .all_loaded(head_context.all_loaded),
+  .dead(dead),
+  .marker(re.marker),
+  .no_state(re.no_state),
+  .context_alloc(head_context.alloc),
+  .context_loaded(head_context.fe_loaded),
+  .context_tag({head_context.seq, head_context.prb}),
+  .token_tag({re.job.seq, re.prb}),
   .issue_free(issue_free),
   .tight(tight),
   .tight_new(tight_new)

@@ -1,25 +1,35 @@
 // Search stage checker
 
-module tdm_search_stage_checker (
-  input logic       clk,
-  input logic       rst_n,
-  input logic       start,
-  input logic       work,
-  input logic       needs_bank,
-  input logic [1:0] bank_valid,
-  input logic       bank,
-  input logic       list_valid,
-  input logic       list_last,
-  input logic       result_in_ready,
-  input logic [3:0] result_count,
-  input logic [3:0] gather_count,
-  input logic       gather_work
+module tdm_search_stage_checker
+  import tdm_pkg::*;
+(
+  input logic                         clk,
+  input logic                         rst_n,
+  input logic                         start,
+  input logic                         work,
+  input logic                         needs_bank,
+  input logic [1:0]                   bank_valid,
+  input logic                         bank,
+  input logic [1:0][SEQ_W+PRB_W-1:0]  bank_tag,
+  input logic [SEQ_W+PRB_W-1:0]       token_tag,
+  input logic                         list_valid,
+  input logic                         list_last,
+  input logic                         result_in_ready,
+  input logic [3:0]                   result_count,
+  input logic [3:0]                   gather_count,
+  input logic                         gather_work
 );
 
   // Work and held tokens use a loaded bank
   a_bank_valid : assert property (@(posedge clk) disable iff (!rst_n)
     start && needs_bank |-> bank_valid[bank])
   else $error("token started on bank %0d, which is not loaded", bank);
+
+  a_bank_tag : assert property (@(posedge clk) disable iff (!rst_n)
+    start && needs_bank |-> bank_tag[bank] == token_tag)
+  else $error("token of seq %0d PRB %0d used bank %0d loaded for seq %0d PRB %0d",
+              token_tag[PRB_W+:SEQ_W], token_tag[PRB_W-1:0], bank,
+              bank_tag[bank][PRB_W+:SEQ_W], bank_tag[bank][PRB_W-1:0]);
 
   a_work_needs_bank : assert property (@(posedge clk) disable iff (!rst_n)
     start && work |-> needs_bank)
@@ -52,6 +62,8 @@ bind tdm_search_stage tdm_search_stage_checker u_search_stage_checker (
   .needs_bank(needs_bank),
   .bank_valid(bank_valid),
   .bank(in_tok.flags.bank),
+  .bank_tag(bank_tag),
+  .token_tag({in_tok.job.seq, in_tok.prb}),
   .list_valid(list_valid),
   .list_last(list_last),
   .result_in_ready(result_in_ready),

@@ -9,6 +9,7 @@ interface tdm_bank_load_if;
   logic [SWORD_W-1:0] wr_data;
   logic set_valid;
   logic set_erase;
+  logic [SEQ_W+PRB_W-1:0] set_tag;
   logic [1:0] bank_free;
 
   modport loader(
@@ -18,6 +19,7 @@ interface tdm_bank_load_if;
     output wr_data,
     output set_valid,
     output set_erase,
+    output set_tag,
     input bank_free
   );
 
@@ -28,6 +30,7 @@ interface tdm_bank_load_if;
     input wr_data,
     input set_valid,
     input set_erase,
+    input set_tag,
     output bank_free
   );
 

@@ -46,18 +46,20 @@ module tdm_llr
   tdm_cval_t [1:0][MAX_LAYERS-1:0][MAX_LAYERS-1:0] bank_r;
   tdm_cint_t [1:0][MAX_LAYERS-1:0][MAX_LAYERS-1:0] bank_t;
   logic [1:0][MAX_LAYERS-1:0][REG_W-1:0] bank_reg;
-  logic [1:0] release_valid;
-  logic [1:0] release_bank;
+  logic release_valid;
   logic [1:0] closing;
 
+  // The bound checker alone reads the tags
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0][SEQ_W+PRB_W-1:0] bank_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   logic pair_valid;
-  logic closer;
   logic needs_bank;
   logic bank_ready;
   logic marked_erased;
   logic issue_free;
   logic take_re;
-  logic take_closer;
 
   logic issue_valid;
   logic [PHASE_BITS-1:0] issue_phase;
@@ -116,8 +118,9 @@ module tdm_llr
     .wr_data      (load.wr_data),
     .set_valid    (load.set_valid),
     .set_erase    (load.set_erase),
+    .clear        (ctl.abort),
     .release_valid(release_valid),
-    .release_bank (release_bank),
+    .release_bank (meta_out.bank),
     .valid        (bank_valid),
     .erase        (bank_erase),
     .hdr          (bank_hdr),
@@ -128,30 +131,35 @@ module tdm_llr
 
   assign load.bank_free = ~bank_valid;
 
-  // Pair each list token with its y0 word
+  // Pair each list token with its y0 word. A token of a PRB with state waits for its bank,
+  // erased or not, unless its job has ended.
   assign pair_valid = list_i.valid && y0_i.valid;
-  assign closer = token.flags.marker && !token.flags.last_of_job;
-  assign needs_bank = !token.flags.erased && !token.flags.marker;
+  assign needs_bank = !token.flags.no_state && !ctl.ended[token.job.seq];
   assign bank_ready = bank_valid[token.flags.bank] && !closing[token.flags.bank];
-  assign marked_erased = needs_bank && bank_ready && bank_erase[token.flags.bank];
+  assign marked_erased = needs_bank && bank_erase[token.flags.bank];
   assign issue_free = !issue_valid || (issue_phase == PHASE_BITS'(PHASES - 1));
-  assign take_re = pair_valid && !closer && advance && issue_free && (bank_ready || !needs_bank);
-  assign take_closer = pair_valid && closer;
-  assign list_i.ready = take_re || take_closer;
-  assign y0_i.ready = take_re || take_closer;
+  assign take_re = pair_valid && advance && issue_free && (bank_ready || !needs_bank);
+  assign list_i.ready = take_re;
+  assign y0_i.ready = take_re;
 
   // A bank whose last token is inside still reads valid, and no later token may use it until
   // the loader sets it again.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || ctl.abort) begin
       closing <= '0;
     end else begin
       if (load.set_valid) begin
         closing[load.wr_bank] <= 1'b0;
       end
-      if (take_re && token.flags.last_of_prb) begin
+      if (take_re && needs_bank && token.flags.last_of_prb) begin
         closing[token.flags.bank] <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load.set_valid) begin
+      bank_tag[load.wr_bank] <= load.set_tag;
     end
   end
 
@@ -173,15 +181,15 @@ module tdm_llr
     meta_new.prb = token.prb;
     meta_new.re_idx = token.re_idx;
     meta_new.flags = token.flags;
-    meta_new.flags.erased = token.flags.erased || token.flags.marker || marked_erased;
-    meta_new.flags.last_of_prb = token.flags.last_of_prb || y0_word.close_prb;
+    meta_new.flags.erased = token.flags.erased || token.flags.marker || !needs_bank
+                         || marked_erased;
     meta_new.prb_flags = token.prb_flags;
-    if (bank_ready && !bank_erase[token.flags.bank]) begin
+    if (needs_bank && !bank_erase[token.flags.bank]) begin
       meta_new.prb_flags = token.prb_flags | bank_hdr[token.flags.bank].info.flags;
     end
     meta_new.prb_flags.erased = meta_new.prb_flags.erased || marked_erased;
     meta_new.erased = meta_new.flags.erased;
-    meta_new.release_bank = token.flags.last_of_prb;
+    meta_new.release_bank = needs_bank && token.flags.last_of_prb;
     meta_new.bank = token.flags.bank;
     meta_new.gain = bank_hdr[token.flags.bank].gain;
     for (int j = 0; j < MAX_LAYERS; j++) begin
@@ -326,11 +334,9 @@ module tdm_llr
   assign llr_o.valid = soft_valid;
   assign llr_o.data = result;
 
-  // Bank release by the last token of a PRB, or by a closing marker
-  assign release_valid[0] = llr_o.valid && llr_o.ready && meta_out.release_bank;
-  assign release_bank[0] = meta_out.bank;
-  assign release_valid[1] = take_closer && token.flags.last_of_prb;
-  assign release_bank[1] = token.flags.bank;
+  // Bank release by the last token of a PRB, unless an abort has cleared the bank since
+  assign release_valid = llr_o.valid && llr_o.ready && meta_out.release_bank
+                      && !ctl.ended[meta_out.job.seq];
 
   // Fields this unit passes by or never reads
   assign unused_fields = ^{token.yred, token.metric, token.c_eff, y0_tag[TAG_BITS-1:2],
@@ -338,7 +344,7 @@ module tdm_llr
 
   // Control sideband
   assign ctl.busy = issue_valid || metric_busy || soft_busy || soft_valid;
-  assign ctl.prb_done = release_valid[0];
+  assign ctl.prb_done = release_valid;
   assign ctl.event_hit = '0;
   assign ctl.event_info = '0;
 

@@ -13,8 +13,9 @@ module tdm_llr_bank
   input  logic [SWORD_W-1:0]                                     wr_data,
   input  logic                                                   set_valid,
   input  logic                                                   set_erase,
-  input  logic [1:0]                                             release_valid,
-  input  logic [1:0]                                             release_bank,
+  input  logic                                                   clear,
+  input  logic                                                   release_valid,
+  input  logic                                                   release_bank,
   output logic [1:0]                                             valid,
   output logic [1:0]                                             erase,
   output tdm_state_hdr_t [1:0]                                   hdr,
@@ -69,15 +70,13 @@ module tdm_llr_bank
 
   // Valid and erase marks
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || clear) begin
       valid <= '0;
       erase <= '0;
     end else begin
-      for (int port = 0; port < 2; port++) begin
-        if (release_valid[port]) begin
-          valid[release_bank[port]] <= 1'b0;
-          erase[release_bank[port]] <= 1'b0;
-        end
+      if (release_valid) begin
+        valid[release_bank] <= 1'b0;
+        erase[release_bank] <= 1'b0;
       end
       if (set_valid) begin
         valid[wr_bank] <= 1'b1;

@@ -277,10 +277,8 @@ package tdm_pkg;
     logic signed [MAX_M-1:0][NUM_LEVELS-1:0][SYM_W-1:0] sym;
   } tdm_tok_t;
 
-  // Side FIFO word, front end to tdm_llr. close_prb ends a PRB that owns no bank, whose
-  // token crosses the stages with last_of_prb clear.
+  // Side FIFO word, front end to tdm_llr
   typedef struct packed {
-    logic close_prb;
     tdm_cval_t [MAX_LAYERS-1:0] y0;
   } tdm_y0_t;
 

@@ -26,6 +26,7 @@ module tdm_search
   logic [SWORD_W-1:0] load_data;
   logic load_set_valid;
   logic load_set_erase;
+  logic [SEQ_W+PRB_W-1:0] load_tag;
   logic [NUM_LEVELS-1:0][1:0] stage_free;
   logic watchdog_hit;
   tdm_event_t fe_event;
@@ -60,8 +61,10 @@ module tdm_search
     .load_data     (load_data),
     .load_set_valid(load_set_valid),
     .load_set_erase(load_set_erase),
+    .load_tag      (load_tag),
     .stage_free    (stage_free),
     .cfg           (ctl.cfg),
+    .abort         (ctl.abort),
     .ended         (ctl.ended),
     .event_hit     (fe_event),
     .event_info    (fe_info),
@@ -84,7 +87,10 @@ module tdm_search
     .load_data     (load_data),
     .load_set_valid(load_set_valid),
     .load_set_erase(load_set_erase),
+    .load_tag      (load_tag),
     .bank_free     (stage_free),
+    .abort         (ctl.abort),
+    .ended         (ctl.ended),
     .watchdog_limit(ctl.cfg.watchdog_limit),
     .watchdog_hit  (watchdog_hit)
   );

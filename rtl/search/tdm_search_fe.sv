@@ -23,10 +23,12 @@ module tdm_search_fe
   output logic [SWORD_W-1:0]         load_data,
   output logic                       load_set_valid,
   output logic                       load_set_erase,
+  output logic [SEQ_W+PRB_W-1:0]     load_tag,
   input  logic [LEVELS-1:0][1:0]     stage_free,
 
   // Control
   input  tdm_cfg_t                   cfg,
+  input  logic                       abort,
   input  logic [JOB_QUEUE_DEPTH-1:0] ended,
   output tdm_event_t                 event_hit,
   output logic [TAG_W+PRB_W-1:0]     event_info,
@@ -42,7 +44,6 @@ module tdm_search_fe
   typedef struct packed {
     logic alloc;
     logic fe_loaded;
-    logic all_loaded;
     logic erased;
     logic [SEQ_W-1:0] seq;
     logic [PRB_W-1:0] prb;
@@ -57,7 +58,6 @@ module tdm_search_fe
     tdm_re_flags_t flags;
     tdm_prb_flags_t prb_flags;
     logic [C_W-1:0] c_eff;
-    logic close_prb;
   } meta_t;
 
   tdm_re_t re;
@@ -71,11 +71,9 @@ module tdm_search_fe
   tdm_state_hdr_t alloc_hdr;
   logic fe_set;
   logic fe_set_erase;
-  logic all_set;
   logic recomputed;
   logic current_bank;
   logic loader_active;
-  logic [SEQ_W-1:0] loader_seq;
   logic header_pending;
   logic fe_wr_valid;
   logic fe_wr_bank;
@@ -87,29 +85,13 @@ module tdm_search_fe
   tdm_cval_t [1:0][2*MAX_LAYERS-1:0][NUM_ANT-1:0] bank_qh;
   tdm_cval_t [1:0][2*MAX_LAYERS-1:0] bank_shift;
 
-  // PRB whose tokens are passing
-  logic open;
-  logic open_backed;
-  logic closing_job;
-  logic [SEQ_W-1:0] closing_seq;
-  tdm_job_t closing_job_fields;
-
   // Decision for the head token
   logic dead;
   logic match;
-  logic backed;
-  logic bankless;
-  logic need_fe_bank;
-  logic need_all_banks;
   logic erased;
-  logic closes_backed;
-  logic closes_bankless;
-  logic job_clean;
+  logic releases;
   logic token_ok;
-  logic closer_due;
-  logic closer_ok;
   logic take_token;
-  logic take_closer;
   logic tight;
   logic tight_new;
   meta_t meta_new;
@@ -151,6 +133,7 @@ module tdm_search_fe
     .clk           (clk),
     .rst_n         (rst_n),
     .state_rd      (state_rd),
+    .abort         (abort),
     .ended         (ended),
     .slot_free     (slot_free),
     .alloc         (alloc),
@@ -158,11 +141,9 @@ module tdm_search_fe
     .alloc_hdr     (alloc_hdr),
     .fe_set        (fe_set),
     .fe_set_erase  (fe_set_erase),
-    .all_set       (all_set),
     .recomputed    (recomputed),
     .current_bank  (current_bank),
     .active        (loader_active),
-    .active_seq    (loader_seq),
     .header_pending(header_pending),
     .fe_wr_valid   (fe_wr_valid),
     .fe_wr_bank    (fe_wr_bank),
@@ -175,6 +156,7 @@ module tdm_search_fe
     .load_data     (load_data),
     .load_set_valid(load_set_valid),
     .load_set_erase(load_set_erase),
+    .load_tag      (load_tag),
     .stage_free    (stage_free),
     .llr_load      (llr_load),
     .chan_free_o   (chan_free_o),
@@ -197,49 +179,16 @@ module tdm_search_fe
     .shift   (bank_shift)
   );
 
-  // Match the head token with the head context
+  // A token with state waits for its context, and one without passes erased
   assign dead = re.no_state || ended[re.job.seq];
   assign match = head_context.alloc && (head_context.seq == re.job.seq)
               && (head_context.prb == re.prb);
-
-  always_comb begin
-    backed = 1'b0;
-    bankless = 1'b0;
-    if (re.marker) begin
-      backed = open && open_backed;
-      bankless = open && !open_backed;
-    end else if (open) begin
-      backed = open_backed;
-      bankless = !open_backed;
-    end else if (match) begin
-      backed = 1'b1;
-    end else if (dead) begin
-      bankless = 1'b1;
-    end
-  end
-
-  assign erased = re.erased || re.marker || dead || (backed && head_context.erased);
-  assign need_fe_bank = backed && !re.marker && !re.erased && !dead;
-  assign closes_backed = backed && (re.marker || re.last_of_prb);
-  assign closes_bankless = bankless && (re.marker || re.last_of_prb);
-  assign need_all_banks = closes_backed;
-
-  // The last token of an ended job waits until the loader holds none of that job's entries
-  assign job_clean = !(loader_active && (loader_seq == re.job.seq)) && !header_pending;
-
-  assign token_ok = re_i.valid && !closing_job
-                 && (re.marker || open || match || dead)
-                 && (!need_fe_bank || head_context.fe_loaded)
-                 && (!need_all_banks || head_context.all_loaded)
-                 && (!(re.last_of_job && dead) || job_clean);
-
-  // A context of an ended job that got no token is closed by a marker of its own
-  assign closer_due = closing_job && head_context.alloc && (head_context.seq == closing_seq);
-  assign closer_ok = closer_due && head_context.all_loaded;
+  assign erased = re.erased || re.marker || dead || head_context.erased;
+  assign releases = !dead && re.last_of_prb;
+  assign token_ok = re_i.valid && (dead || (match && head_context.fe_loaded));
 
   assign issue_free = !issue_valid || issue_last;
-  assign take_closer = advance && issue_free && closer_ok;
-  assign take_token = advance && issue_free && token_ok && !take_closer;
+  assign take_token = advance && issue_free && token_ok;
   assign re_i.ready = take_token;
 
   // Backlog watermark, sampled at the start of every RE
@@ -258,66 +207,25 @@ module tdm_search_fe
   // Fields of the new token
   always_comb begin
     meta_new = '0;
-    if (take_closer) begin
-      meta_new.job = closing_job_fields;
-      meta_new.prb = head_context.prb;
-      meta_new.flags.last_of_prb = 1'b1;
-      meta_new.flags.erased = 1'b1;
-      meta_new.flags.marker = 1'b1;
-      meta_new.flags.bank = head_pointer;
-      meta_new.c_eff = closing_job_fields.c;
-    end else begin
-      meta_new.job = re.job;
-      meta_new.prb = re.prb;
-      meta_new.re_idx = re.re_idx;
-      meta_new.flags.first_of_prb = re.first_of_prb && !re.marker;
-      meta_new.flags.last_of_prb = closes_backed;
-      meta_new.flags.first_of_job = re.first_of_job;
-      meta_new.flags.last_of_job = re.last_of_job;
-      meta_new.flags.erased = erased;
-      meta_new.flags.marker = re.marker;
-      meta_new.flags.tightened = tight && !erased;
-      meta_new.flags.bank = backed ? head_pointer : 1'b0;
-      meta_new.prb_flags = backed ? head_context.prb_flags : '0;
-      meta_new.c_eff = (tight && !erased) ? (re.job.c >> cfg.tight_shift) : re.job.c;
-      meta_new.close_prb = closes_bankless;
-    end
+    meta_new.job = re.job;
+    meta_new.prb = re.prb;
+    meta_new.re_idx = re.re_idx;
+    meta_new.flags.first_of_prb = re.first_of_prb && !re.marker;
+    meta_new.flags.last_of_prb = re.last_of_prb;
+    meta_new.flags.first_of_job = re.first_of_job;
+    meta_new.flags.last_of_job = re.last_of_job;
+    meta_new.flags.erased = erased;
+    meta_new.flags.no_state = dead;
+    meta_new.flags.marker = re.marker;
+    meta_new.flags.tightened = tight && !erased;
+    meta_new.flags.bank = dead ? 1'b0 : head_pointer;
+    meta_new.prb_flags = dead ? '0 : head_context.prb_flags;
+    meta_new.c_eff = (tight && !erased) ? (re.job.c >> cfg.tight_shift) : re.job.c;
   end
 
-  // Open PRB and job-end closers
+  // Contexts, all dropped by an abort
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      open <= 1'b0;
-      open_backed <= 1'b0;
-      closing_job <= 1'b0;
-      closing_seq <= '0;
-    end else begin
-      if (take_token) begin
-        if (re.marker || re.last_of_prb) begin
-          open <= 1'b0;
-        end else begin
-          open <= 1'b1;
-          open_backed <= backed;
-        end
-        if (re.last_of_job && dead) begin
-          closing_job <= 1'b1;
-          closing_seq <= re.job.seq;
-        end
-      end else if (closing_job && !closer_due) begin
-        closing_job <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take_token && re.last_of_job) begin
-      closing_job_fields <= re.job;
-    end
-  end
-
-  // Contexts
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || abort) begin
       contexts[0] <= '0;
       contexts[1] <= '0;
       head_pointer <= 1'b0;
@@ -325,7 +233,6 @@ module tdm_search_fe
       if (alloc) begin
         contexts[alloc_bank].alloc <= 1'b1;
         contexts[alloc_bank].fe_loaded <= 1'b0;
-        contexts[alloc_bank].all_loaded <= 1'b0;
         contexts[alloc_bank].erased <= alloc_hdr.info.flags.erased;
         contexts[alloc_bank].seq <= alloc_hdr.info.job.seq;
         contexts[alloc_bank].prb <= alloc_hdr.info.prb;
@@ -341,10 +248,7 @@ module tdm_search_fe
       if (recomputed) begin
         contexts[current_bank].prb_flags.recomputed <= 1'b1;
       end
-      if (all_set) begin
-        contexts[current_bank].all_loaded <= 1'b1;
-      end
-      if ((take_token && closes_backed) || take_closer) begin
+      if (take_token && releases) begin
         contexts[head_pointer].alloc <= 1'b0;
         head_pointer <= !head_pointer;
       end
@@ -359,10 +263,10 @@ module tdm_search_fe
       issue_compute <= 1'b0;
       next_tag <= '0;
     end else if (advance) begin
-      if (take_token || take_closer) begin
+      if (take_token) begin
         issue_valid <= 1'b1;
-        issue_compute <= take_token && !erased;
-        issue_group <= (take_token && !erased) ? '0 : GROUP_W'(GROUPS - 1);
+        issue_compute <= !erased;
+        issue_group <= !erased ? '0 : GROUP_W'(GROUPS - 1);
         next_tag <= next_tag + 1'b1;
       end else if (issue_valid && !issue_last) begin
         issue_group <= issue_group + 1'b1;
@@ -375,7 +279,7 @@ module tdm_search_fe
   assign issue_last = (issue_group == GROUP_W'(GROUPS - 1));
 
   always_ff @(posedge clk) begin
-    if (take_token || take_closer) begin
+    if (take_token) begin
       issue_tag <= next_tag;
       issue_bank <= head_pointer;
       issue_layers <= re.job.layers;
@@ -421,7 +325,6 @@ module tdm_search_fe
     token.c_eff = meta_out.c_eff;
     token.yred = rotate_yred;
     token.count = CNT_W'(1);
-    y0_word.close_prb = meta_out.close_prb;
     y0_word.y0 = rotate_y0;
   end
 
@@ -451,7 +354,7 @@ module tdm_search_fe
   // Fields this unit never reads
   assign unused_fields = ^{cfg.watchdog_limit, cfg.llr_clip, alloc_hdr.perm, alloc_hdr.gain};
 
-  assign busy = open || issue_valid || rotate_busy || y0_busy || contexts[0].alloc
-             || contexts[1].alloc || header_pending || loader_active;
+  assign busy = issue_valid || rotate_busy || y0_busy || contexts[0].alloc || contexts[1].alloc
+             || header_pending || loader_active;
 
 endmodule

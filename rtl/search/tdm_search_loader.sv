@@ -11,6 +11,7 @@ module tdm_search_loader
   input  logic                         clk,
   input  logic                         rst_n,
   tdm_state_rd_if.reader               state_rd,
+  input  logic                         abort,
   input  logic [JOB_QUEUE_DEPTH-1:0]   ended,
 
   // Contexts of the front end, one per own bank
@@ -20,11 +21,9 @@ module tdm_search_loader
   output tdm_state_hdr_t               alloc_hdr,
   output logic                         fe_set,
   output logic                         fe_set_erase,
-  output logic                         all_set,
   output logic                         recomputed,
   output logic                         current_bank,
   output logic                         active,
-  output logic [SEQ_W-1:0]             active_seq,
   output logic                         header_pending,
 
   // Front end bank words
@@ -41,6 +40,7 @@ module tdm_search_loader
   output logic [SWORD_W-1:0]           load_data,
   output logic                         load_set_valid,
   output logic                         load_set_erase,
+  output logic [SEQ_W+PRB_W-1:0]       load_tag,
   input  logic [LEVELS-1:0][1:0]       stage_free,
 
   // LLR unit bank
@@ -71,7 +71,8 @@ module tdm_search_loader
     REQUEST,
     REDO_WAIT,
     RELEASE,
-    DROP
+    DROP,
+    ABANDON
   } state_e;
 
   typedef struct packed {
@@ -94,9 +95,11 @@ module tdm_search_loader
   logic next_bank;
   logic hits;
   logic erase_mode;
-  logic saw_ended;
   logic error;
   logic live_ended;
+  logic abandon;
+  logic discard;
+  logic deliver;
 
   pending_t pending[PENDING];
   logic [$clog2(PENDING)-1:0] pending_head;
@@ -174,7 +177,7 @@ module tdm_search_loader
   end
 
   // Reads in flight
-  assign issue = (state == HEADER_READ || (state == WORDS && !erase_mode)) && !error
+  assign issue = (state == HEADER_READ || (state == WORDS && !erase_mode)) && !error && !abort
               && (pending_count != PENDING_W'(PENDING));
   assign issue_header = (state == HEADER_READ);
   assign issue_addr = issue_header ? SADDR_W'(SA_HDR) + SADDR_W'(header_count) : segment_start + word;
@@ -206,24 +209,27 @@ module tdm_search_loader
     end
   end
 
-  // Returned words, dropped after a parity hit
+  // Returned words, dropped after a parity hit and after an abort. A header word is kept even
+  // with a parity error, because the recompute request must still name the PRB.
+  assign discard = abort || (state == ABANDON);
+  assign deliver = retire && !retired.header && !error && !state_rd.perr && !discard;
+
   always_ff @(posedge clk) begin
-    if (retire && retired.header && !state_rd.perr) begin
+    if (retire && retired.header) begin
       header_words[retired.addr[2:0]] <= state_rd.rdata;
     end
   end
 
-  assign fe_wr_valid = retire && !retired.header && !error && !state_rd.perr
-                    && (retired.consumer == CONSUMER_W'(FE));
+  assign fe_wr_valid = deliver && (retired.consumer == CONSUMER_W'(FE));
   assign fe_wr_bank = bank;
   assign fe_wr_addr = retired.addr;
   assign fe_wr_data = state_rd.rdata;
 
-  assign set_now = (state == SET_WAIT) && (pending_count == '0) && !error;
+  assign set_now = (state == SET_WAIT) && (pending_count == '0) && !error && !abort;
 
   always_comb begin
-    load_valid = retire && !retired.header && !error && !state_rd.perr
-              && (retired.consumer != CONSUMER_W'(FE)) && (retired.consumer != CONSUMER_W'(LLR));
+    load_valid = deliver && (retired.consumer != CONSUMER_W'(FE))
+              && (retired.consumer != CONSUMER_W'(LLR));
     load_bank = bank;
     load_level = load_valid ? 4'(int'(LEVELS) - int'(retired.consumer))
                             : 4'(int'(LEVELS) - int'(consumer));
@@ -231,19 +237,19 @@ module tdm_search_loader
     load_data = state_rd.rdata;
     load_set_valid = set_now && (consumer != CONSUMER_W'(FE)) && (consumer != CONSUMER_W'(LLR));
     load_set_erase = erase_mode;
+    load_tag = {header.info.job.seq, header.info.prb};
   end
 
-  assign llr_load.wr_valid = retire && !retired.header && !error && !state_rd.perr
-                          && (retired.consumer == CONSUMER_W'(LLR));
+  assign llr_load.wr_valid = deliver && (retired.consumer == CONSUMER_W'(LLR));
   assign llr_load.wr_bank = bank;
   assign llr_load.wr_addr = retired.addr;
   assign llr_load.wr_data = state_rd.rdata;
   assign llr_load.set_valid = set_now && (consumer == CONSUMER_W'(LLR));
   assign llr_load.set_erase = erase_mode;
+  assign llr_load.set_tag = {header.info.job.seq, header.info.prb};
 
   assign fe_set = set_now && (consumer == CONSUMER_W'(FE));
   assign fe_set_erase = erase_mode;
-  assign all_set = set_now && (consumer == CONSUMER_W'(LLR));
 
   // Entry sequence
   always_ff @(posedge clk) begin
@@ -258,14 +264,24 @@ module tdm_search_loader
       next_bank <= 1'b0;
       hits <= 1'b0;
       erase_mode <= 1'b0;
-      saw_ended <= 1'b0;
+      error <= 1'b0;
+      abandon <= 1'b0;
+    end else if (abort) begin
+      // Abandon the entry, but finish a recompute request that is already offered
+      state <= (state == REQUEST && !recompute_o.ready) ? REQUEST : ABANDON;
+      abandon <= (state == REQUEST) && !recompute_o.ready;
+      consumer <= '0;
+      segment <= '0;
+      word <= '0;
+      allocated <= 1'b0;
+      bank <= 1'b0;
+      next_bank <= 1'b0;
+      hits <= 1'b0;
+      erase_mode <= 1'b0;
       error <= 1'b0;
     end else begin
-      if (retire && state_rd.perr) begin
+      if (retire && state_rd.perr && !discard) begin
         error <= 1'b1;
-      end
-      if (allocated && live_ended) begin
-        saw_ended <= 1'b1;
       end
 
       case (state)
@@ -311,9 +327,7 @@ module tdm_search_loader
         end
 
         ALLOCATE: begin
-          if (live_ended && !erase_mode) begin
-            state <= DROP;
-          end else if (slot_free) begin
+          if (slot_free) begin
             allocated <= 1'b1;
             bank <= next_bank;
             next_bank <= !next_bank;
@@ -326,9 +340,6 @@ module tdm_search_loader
         end
 
         BANK_WAIT: begin
-          if (saw_ended || live_ended) begin
-            erase_mode <= 1'b1;
-          end
           if (consumer_free) begin
             state <= erase_mode ? SET_WAIT : WORDS;
           end
@@ -387,14 +398,14 @@ module tdm_search_loader
 
         REQUEST: begin
           if (recompute_o.ready) begin
-            state <= REDO_WAIT;
+            state <= abandon ? IDLE : REDO_WAIT;
+            abandon <= 1'b0;
           end
         end
 
         REDO_WAIT: begin
-          if (live_ended) begin
-            erase_mode <= 1'b1;
-            state <= allocated ? BANK_WAIT : DROP;
+          if (live_ended && !allocated) begin
+            state <= DROP;
           end else if (state_rd.avail) begin
             state <= HEADER_READ;
             header_count <= '0;
@@ -402,12 +413,11 @@ module tdm_search_loader
         end
 
         RELEASE: begin
-          if (saw_ended || chan_free_o.ready) begin
+          if (chan_free_o.ready) begin
             state <= IDLE;
             allocated <= 1'b0;
             hits <= 1'b0;
             erase_mode <= 1'b0;
-            saw_ended <= 1'b0;
             consumer <= '0;
           end
         end
@@ -416,7 +426,12 @@ module tdm_search_loader
           state <= IDLE;
           hits <= 1'b0;
           erase_mode <= 1'b0;
-          saw_ended <= 1'b0;
+        end
+
+        ABANDON: begin
+          if (pending_count == '0) begin
+            state <= IDLE;
+          end
         end
 
         default: state <= IDLE;
@@ -425,9 +440,9 @@ module tdm_search_loader
   end
 
   // The entry leaves the buffer once every consumer holds its part
-  assign state_rd.pop = ((state == RELEASE) && (saw_ended || chan_free_o.ready)) || (state == DROP);
-  assign state_rd.invalidate = (state == INVALIDATE);
-  assign chan_free_o.valid = (state == RELEASE) && !saw_ended;
+  assign state_rd.pop = !abort && (((state == RELEASE) && chan_free_o.ready) || (state == DROP));
+  assign state_rd.invalidate = !abort && (state == INVALIDATE);
+  assign chan_free_o.valid = !abort && (state == RELEASE);
   assign chan_free_o.data = header.info.chan_entry;
 
   // Recompute request for the PRB that failed its parity check
@@ -440,18 +455,17 @@ module tdm_search_loader
   assign recompute_o.valid = (state == REQUEST);
 
   // Context notices for the front end
-  assign alloc = (state == ALLOCATE) && slot_free && !(live_ended && !erase_mode);
+  assign alloc = !abort && (state == ALLOCATE) && slot_free;
   assign alloc_bank = next_bank;
   assign alloc_hdr = header;
   assign recomputed = hits && allocated;
   assign current_bank = bank;
   assign active = (state != IDLE) && (state != HEADER_READ) && (state != HEADER_WAIT);
-  assign active_seq = header.info.job.seq;
   assign header_pending = (state == HEADER_READ) || (state == HEADER_WAIT)
                        || ((state == IDLE) && state_rd.avail);
 
   // Parity event
-  assign parity_hit = retire && state_rd.perr && !error;
+  assign parity_hit = retire && state_rd.perr && !error && !discard;
   assign parity_info = {header.info.job.tag, header.info.prb};
 
 endmodule

@@ -20,7 +20,10 @@ module tdm_search_stage #(
   input  logic [tdm_pkg::SWORD_W-1:0]  load_data,
   input  logic                         load_set_valid,
   input  logic                         load_set_erase,
+  input  logic [tdm_pkg::SEQ_W+tdm_pkg::PRB_W-1:0] load_tag,
   output logic [1:0]                   bank_free,
+  input  logic                         abort,
+  input  logic [tdm_pkg::JOB_QUEUE_DEPTH-1:0] ended,
   input  logic [tdm_pkg::WDOG_W-1:0]   watchdog_limit,
   output logic                         watchdog_hit
 );
@@ -75,6 +78,11 @@ module tdm_search_stage #(
   logic [1:0][LAST_W-1:0] last_inside;
   logic load_here;
 
+  // The bound checker alone reads the tags
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0][SEQ_W+PRB_W-1:0] bank_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign load_here = (load_level == 4'(LEVEL));
 
   always_ff @(posedge clk) begin
@@ -88,6 +96,9 @@ module tdm_search_stage #(
         bank_rcp[load_bank] <= load_data[$bits(tdm_rcp_t)-1:0];
       end
     end
+    if (load_set_valid && load_here) begin
+      bank_tag[load_bank] <= load_tag;
+    end
   end
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank_free
@@ -99,6 +110,7 @@ module tdm_search_stage #(
   logic used;
   logic root;
   logic needs_bank;
+  logic out_needs_bank;
   logic bank_ok;
   logic erase_now;
   logic work;
@@ -120,10 +132,13 @@ module tdm_search_stage #(
   assign two_l = top_levels(in_tok.job.layers);
   assign used = 5'(LEVEL) < two_l;
   assign root = 5'(LEVEL + 1) == two_l;
-  assign needs_bank = !in_tok.flags.erased && !in_tok.flags.marker;
+  // A token of a PRB with state uses its bank, erased or not, unless its job has ended
+  assign needs_bank = !in_tok.flags.no_state && !ended[in_tok.job.seq];
+  assign out_needs_bank = !out_tok.flags.no_state && !ended[out_tok.job.seq];
   assign bank_ok = !needs_bank || bank_valid[in_tok.flags.bank];
-  assign erase_now = needs_bank && bank_erase[in_tok.flags.bank];
-  assign work = needs_bank && !bank_erase[in_tok.flags.bank] && used;
+  assign erase_now = !needs_bank || bank_erase[in_tok.flags.bank];
+  assign work = needs_bank && !bank_erase[in_tok.flags.bank] && !in_tok.flags.erased
+             && !in_tok.flags.marker && used;
 
   always_comb begin
     if (root || in_tok.count == '0) begin
@@ -151,10 +166,12 @@ module tdm_search_stage #(
 
   assign last_pair = (survivors - 1'b1) >> 1;
 
-  // Start a token when its bank, a context entry and for work a slot are free; pairs follow
+  // Start a token when its bank, a context entry and for work a slot are free; pairs follow.
+  // The later pairs of a started RE are issued even if an abort has ended its job meanwhile,
+  // because work then reads differently and the RE would never leave.
   assign start = in_valid && (pair == '0) && bank_ok && ctx_in_ready && (!work || !slot_busy[alloc_ptr]);
-  assign issue = work && ((pair != '0) || start);
-  assign pop = work ? (issue && pair == last_pair) : start;
+  assign issue = (pair != '0) || (start && work);
+  assign pop = issue ? (pair == last_pair) : start;
   assign in_ready = pop;
 
   always_ff @(posedge clk) begin
@@ -187,10 +204,10 @@ module tdm_search_stage #(
   // Bank valid bits drop when the PRB's last token enters and the bank frees once it has left
   logic out_last_leaves;
 
-  assign out_last_leaves = out_valid && out_ready && out_tok.flags.last_of_prb;
+  assign out_last_leaves = out_valid && out_ready && out_tok.flags.last_of_prb && out_needs_bank;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || abort) begin
       bank_valid <= '0;
       bank_erase <= '0;
       last_inside <= '0;
@@ -198,7 +215,7 @@ module tdm_search_stage #(
       for (int unsigned bank = 0; bank < 2; bank++) begin
         logic enters;
         logic leaves;
-        enters = pop && in_tok.flags.last_of_prb && (in_tok.flags.bank == 1'(bank));
+        enters = pop && in_tok.flags.last_of_prb && needs_bank && (in_tok.flags.bank == 1'(bank));
         leaves = out_last_leaves && (out_tok.flags.bank == 1'(bank));
         if (load_set_valid && load_here && (load_bank == 1'(bank))) begin
           bank_valid[bank] <= 1'b1;

@@ -28,6 +28,7 @@ module tdm_search_fe_tb_top
   output logic [SWORD_W-1:0]               llr_wr_data,
   output logic                             llr_set_valid,
   output logic                             llr_set_erase,
+  output logic [SEQ_W+PRB_W-1:0]           llr_set_tag,
   input  logic [1:0]                       llr_bank_free,
   output logic                             load_valid,
   output logic                             load_bank,
@@ -36,6 +37,7 @@ module tdm_search_fe_tb_top
   output logic [SWORD_W-1:0]               load_data,
   output logic                             load_set_valid,
   output logic                             load_set_erase,
+  output logic [SEQ_W+PRB_W-1:0]           load_tag,
   input  logic [2*NUM_LEVELS-1:0]          stage_free,
   output logic                             tok_valid,
   input  logic                             tok_ready,
@@ -44,6 +46,7 @@ module tdm_search_fe_tb_top
   input  logic                             y0_ready,
   output logic [$bits(tdm_y0_t)-1:0]       y0_data,
   input  logic [$bits(tdm_cfg_t)-1:0]      cfg,
+  input  logic                             abort,
   input  logic [JOB_QUEUE_DEPTH-1:0]       ended,
   output logic [NUM_EVENTS-1:0]            event_hit,
   output logic [TAG_W+PRB_W-1:0]           event_info,
@@ -81,6 +84,7 @@ module tdm_search_fe_tb_top
   assign llr_wr_data = llr_load.wr_data;
   assign llr_set_valid = llr_load.set_valid;
   assign llr_set_erase = llr_load.set_erase;
+  assign llr_set_tag = llr_load.set_tag;
   assign llr_load.bank_free = llr_bank_free;
   assign tok_valid = tok_link.valid;
   assign tok_data = tok_link.data;
@@ -106,8 +110,10 @@ module tdm_search_fe_tb_top
     .load_data     (load_data),
     .load_set_valid(load_set_valid),
     .load_set_erase(load_set_erase),
+    .load_tag      (load_tag),
     .stage_free    (stage_free),
     .cfg           (tdm_cfg_t'(cfg)),
+    .abort         (abort),
     .ended         (ended),
     .event_hit     (event_hit),
     .event_info    (event_info),

@@ -22,11 +22,16 @@ TIMEOUT = 20000
 class Entry:
     """One state entry with the parity hits to inject, one set of word offsets per load."""
 
-    def __init__(self, words, hits=()):
+    def __init__(self, words, hits=(), seq=0, hold=0, first_re=0):
         self.words = words
         self.hits = [set(hit) for hit in hits]
         self.attempt = 0
         self.complete = True
+        self.seq = seq
+        self.hold = hold
+        self.first_re = first_re
+        self.release_at = None
+        self.available_at = None
 
 
 class Bench:
@@ -49,13 +54,21 @@ class Bench:
         self.starts = []
         self.events = []
         self.recomputes = []
+        self.lenient = set()
+        self.no_state_tokens = set()
+        self.abort_when = None
+        self.abort_mask = 0
+        self.aborted_at = None
+        self.after_abort = []
+        self.hold_res_from = None
+        self.end_ended_after = None
 
     async def start(self):
         dut = self.dut
         Clock(dut.clk, 2, unit="ns").start()
         for name in ("re_valid", "re_data", "state_avail", "state_rvalid", "state_rdata",
                      "state_perr", "chan_free_ready", "recompute_ready", "llr_bank_free",
-                     "stage_free", "tok_ready", "y0_ready", "ended"):
+                     "stage_free", "tok_ready", "y0_ready", "ended", "abort"):
             getattr(dut, name).value = 0
         dut.cfg.value = tw.pack(CFG, self.cfg)
         dut.rst_n.value = 0
@@ -69,7 +82,7 @@ class Bench:
         llr_valid = [0, 0]
         stage_words = [[{}, {}] for _ in range(LEVELS)]
         llr_words = [{}, {}]
-        loads = {}
+        releases = [[[0, 0] for _ in range(LEVELS)], [0, 0]]
         pipe = []
         re_index = 0
         re_valid = 0
@@ -78,7 +91,8 @@ class Bench:
         free_index = 0
         cycle = 0
         idle = 0
-        while tok_index < len(self.expected_tokens) or y0_index < len(self.expected_y0):
+        while (tok_index < len(self.expected_tokens) or y0_index < len(self.expected_y0)
+               or free_index < len(self.expected_free) or self.entries):
             await ReadOnly()
             cycle += 1
             idle += 1
@@ -101,8 +115,10 @@ class Bench:
             pop = int(dut.state_pop.value)
             invalidate = int(dut.state_invalidate.value)
             read_word = None
-            if returned is not None:
-                hit = head is not None and head.attempt < len(head.hits) and returned in head.hits[head.attempt]
+            if returned is not None and head is None:
+                read_word = (0, 0)
+            elif returned is not None:
+                hit = head.attempt < len(head.hits) and returned in head.hits[head.attempt]
                 read_word = (head.words.get(returned, 0), int(hit))
             if invalidate:
                 head.complete = False
@@ -116,7 +132,7 @@ class Bench:
             # Channel entries freed
             if int(dut.chan_free_valid.value) and int(dut.chan_free_ready.value):
                 assert free_index < len(self.expected_free), "extra channel entry freed"
-                assert int(dut.chan_free_data.value) == self.expected_free[free_index], \
+                assert int(dut.chan_free_data.value) == self.expected_free[free_index][0], \
                     f"freed channel entry {int(dut.chan_free_data.value)}"
                 free_index += 1
 
@@ -132,7 +148,7 @@ class Bench:
                 assert not stage_valid[level][bank]
                 stage_valid[level][bank] = 1
                 self.check_load(("stage", level), stage_words[level][bank],
-                                int(dut.load_set_erase.value), bank)
+                                int(dut.load_set_erase.value), bank, int(dut.load_tag.value))
                 stage_words[level][bank] = {}
             if int(dut.llr_wr_valid.value):
                 bank = int(dut.llr_wr_bank.value)
@@ -142,7 +158,8 @@ class Bench:
                 bank = int(dut.llr_wr_bank.value)
                 assert not llr_valid[bank]
                 llr_valid[bank] = 1
-                self.check_load(("llr",), llr_words[bank], int(dut.llr_set_erase.value), bank)
+                self.check_load(("llr",), llr_words[bank], int(dut.llr_set_erase.value), bank,
+                                int(dut.llr_set_tag.value))
                 llr_words[bank] = {}
 
             # Tokens into a model of the stages, which releases the banks in order
@@ -151,25 +168,32 @@ class Bench:
                 got = tw.unpack(tw.TOKEN, word, signed_fields=("yred",))
                 self.check_token(tok_index, got)
                 flags = got["flags"]
-                if flags["last_of_prb"]:
-                    bank = flags["bank"]
-                    assert all(stage_valid[level][bank] for level in range(LEVELS)) and llr_valid[bank], \
-                        f"token {tok_index} closes bank {bank} before every consumer holds it"
-                pipe.append((cycle + self.rng.randint(3, 30), flags))
+                pipe.append((cycle + self.rng.randint(3, 30), flags, got["job"]["seq"]))
                 tok_index += 1
                 idle = 0
             if int(dut.y0_valid.value) and int(dut.y0_ready.value):
                 got = tw.unpack(tw.Y0, int(dut.y0_data.value), signed_fields=("y0",))
                 expected = self.expected_y0[y0_index]
+                if y0_index in self.no_state_tokens:
+                    expected = {"y0": [0] * 16}
                 assert got == expected, f"y0 word {y0_index}: {got} != {expected}"
                 y0_index += 1
                 idle = 0
+            # A closing token with state releases its bank at each consumer once that one holds it
             while pipe and pipe[0][0] <= cycle:
-                _, flags = pipe.pop(0)
-                if flags["last_of_prb"]:
+                _, flags, seq = pipe.pop(0)
+                if flags["last_of_prb"] and not flags["no_state"] and not (self.ended >> seq) & 1:
                     for level in range(LEVELS):
-                        stage_valid[level][flags["bank"]] = 0
-                    llr_valid[flags["bank"]] = 0
+                        releases[0][level][flags["bank"]] += 1
+                    releases[1][flags["bank"]] += 1
+            for bank in range(2):
+                for level in range(LEVELS):
+                    if releases[0][level][bank] and stage_valid[level][bank]:
+                        releases[0][level][bank] -= 1
+                        stage_valid[level][bank] = 0
+                if releases[1][bank] and llr_valid[bank]:
+                    releases[1][bank] -= 1
+                    llr_valid[bank] = 0
 
             hits = int(dut.event_hit.value)
             if hits:
@@ -177,16 +201,56 @@ class Bench:
 
             await RisingEdge(dut.clk)
 
+            # Abort: the state buffer and every bank are flushed in the same cycle
+            abort = 0
+            if self.abort_when is not None and self.aborted_at is None \
+                    and self.abort_when(cycle, tok_index, stage_valid, llr_valid):
+                abort = 1
+                self.aborted_at = cycle
+                self.ended |= self.abort_mask
+                self.entries = list(self.after_abort)
+                stage_valid = [[0, 0] for _ in range(LEVELS)]
+                llr_valid = [0, 0]
+                releases = [[[0, 0] for _ in range(LEVELS)], [0, 0]]
+                stage_words = [[{}, {}] for _ in range(LEVELS)]
+                llr_words = [{}, {}]
+                for consumer, queue in self.expected_loads.items():
+                    queue[:] = [load for load in queue if not (self.abort_mask >> (load[3] >> 9)) & 1]
+                self.expected_free = self.expected_free[:free_index] + [
+                    item for item in self.expected_free[free_index:]
+                    if not (self.abort_mask >> item[1]) & 1]
+                self.dut._log.info("abort at cycle %d after %d tokens", cycle, tok_index)
+                idle = 0
+            dut.abort.value = abort
+
+            # The job record is written once its last token has left
+            if self.end_ended_after is not None and tok_index >= self.end_ended_after \
+                    and self.aborted_at is not None:
+                self.ended &= ~self.abort_mask
+                self.end_ended_after = None
+
             # Next inputs
-            if not re_valid and re_index < len(self.res) and self.rng.random() >= self.re_stall:
+            held = self.hold_res_from is not None and re_index >= self.hold_res_from \
+                and self.aborted_at is None
+            if not re_valid and not held and re_index < len(self.res) \
+                    and self.rng.random() >= self.re_stall:
                 re_valid = 1
                 dut.re_data.value = self.res[re_index]
+                for entry in self.entries:
+                    if entry.hold and entry.first_re == re_index and entry.release_at is None:
+                        entry.release_at = cycle + entry.hold
             dut.re_valid.value = re_valid
             for entry in self.entries[:1]:
                 if not entry.complete and getattr(entry, "redo_at", None) and cycle >= entry.redo_at:
                     entry.complete = True
                     entry.redo_at = None
-            dut.state_avail.value = int(bool(self.entries) and self.entries[0].complete)
+            available = bool(self.entries) and self.entries[0].complete
+            if available and self.entries[0].hold:
+                entry = self.entries[0]
+                available = entry.release_at is not None and cycle >= entry.release_at
+                if available and entry.available_at is None:
+                    entry.available_at = cycle
+            dut.state_avail.value = int(available)
             dut.state_rvalid.value = int(read_word is not None)
             dut.state_rdata.value = read_word[0] if read_word else 0
             dut.state_perr.value = read_word[1] if read_word else 0
@@ -208,10 +272,11 @@ class Bench:
         assert int(dut.busy.value) == 0, "front end still busy"
         self.dut._log.info("%d tokens and y0 words match", tok_index)
 
-    def check_load(self, consumer, words, erase, bank):
+    def check_load(self, consumer, words, erase, bank, tag):
         queue = self.expected_loads.setdefault(consumer, [])
         assert queue, f"unexpected load of {consumer}"
-        expected, expected_erase, expected_bank = queue.pop(0)
+        expected, expected_erase, expected_bank, expected_tag = queue.pop(0)
+        assert tag == expected_tag, f"{consumer}: tag {tag:#x} != {expected_tag:#x}"
         assert erase == expected_erase, f"{consumer}: erase mark {erase}"
         assert bank == expected_bank, f"{consumer}: bank {bank} != {expected_bank}"
         if not erase:
@@ -219,6 +284,17 @@ class Bench:
 
     def check_token(self, index, got):
         expected = self.expected_tokens[index]
+        if expected["tag"] in self.lenient and got["flags"]["no_state"]:
+            # Taken after the abort: passes as a token without state
+            self.no_state_tokens.add(index)
+            for name in ("prb", "re_idx"):
+                assert got[name] == expected[name], f"token {index}: {name} {got[name]} != {expected[name]}"
+            for name in ("first_of_prb", "last_of_prb", "first_of_job", "last_of_job", "marker"):
+                assert got["flags"][name] == expected["flags"][name], f"token {index}: flag {name}"
+            assert got["flags"]["erased"] and not got["flags"]["bank"] and not got["flags"]["tightened"], \
+                f"token {index} without state: {got['flags']}"
+            assert got["yred"] == [0] * 16 and got["prb_flags"] == zero_prb_flags(), f"token {index}: data"
+            return
         for name in ("prb", "re_idx", "count", "c_eff", "metric", "sym"):
             assert got[name] == expected[name], f"token {index}: {name} {got[name]} != {expected[name]}"
         for name, value in expected["flags"].items():
@@ -237,7 +313,8 @@ def zero_prb_flags():
 
 
 def add_prb(bench, rng, job, prb, count, bank, chan_entry, first_prb=False, last_prb=False,
-            header_erased=False, erased_res=(), hits=(), second_hit=False):
+            header_erased=False, erased_res=(), hits=(), second_hit=False, erase_from=None,
+            hold=0, after_abort=False, with_res=True):
     """Queue one PRB: its state entry, REs and every expected output."""
     generator = np.random.default_rng(rng.randint(0, 1 << 30))
     H = stimulus.rayleigh_channel(generator, job.layers)
@@ -246,23 +323,29 @@ def add_prb(bench, rng, job, prb, count, bank, chan_entry, first_prb=False, last
     flags = {"erased": int(header_erased), "rank_def": int(state.rank_def),
              "capped": int(state.prb_capped), "recomputed": 0}
     words = tw.state_words(state, job, prb=prb, chan_entry=chan_entry, flags=flags)
-    bench.entries.append(Entry(words, hits))
-    bench.expected_free.append(chan_entry)
+    entries = bench.after_abort if after_abort else bench.entries
+    entries.append(Entry(words, hits, seq=job.seq, hold=hold, first_re=len(bench.res)))
+    bench.expected_free.append((chan_entry, job.seq))
+    tag = (job.seq << 9) | prb
     erase_banks = header_erased or second_hit
     prb_flags = dict(flags)
     if hits:
         prb_flags["recomputed"] = 1
     if second_hit:
         prb_flags["erased"] = 1
+    if erase_from is not None:
+        # The hit came after the front end was loaded, so its tokens may or may not see it
+        prb_flags.pop("recomputed")
     for level in range(LEVELS):
         j = (LEVELS - 1 - level) // 2
         expected = {tw.SA_RRED + 8 * j + k: words[tw.SA_RRED + 8 * j + k] for k in range(8)}
         expected[tw.SA_RCP_RED + j] = words[tw.SA_RCP_RED + j]
+        erase_level = erase_banks or (erase_from is not None and LEVELS - 1 - level <= erase_from)
         bench.expected_loads.setdefault(("stage", LEVELS - 1 - level), []).append(
-            (expected, int(erase_banks), bank))
+            (expected, int(erase_level), bank, tag))
     bench.expected_loads.setdefault(("llr",), []).append(
-        (dict(tw.llr_words(words)), int(erase_banks), bank))
-    for re_idx in range(count):
+        (dict(tw.llr_words(words)), int(erase_banks or erase_from is not None), bank, tag))
+    for re_idx in range(count if with_res else 0):
         y = case.y_q[re_idx]
         erased = re_idx in erased_res or erase_banks
         y0, y_red = bt.frontend(state, y)
@@ -278,12 +361,12 @@ def add_prb(bench, rng, job, prb, count, bank, chan_entry, first_prb=False, last
             "metric": [0] * 8, "sym": [0] * 128,
             "flags": {"first_of_prb": int(first), "last_of_prb": int(last),
                       "first_of_job": int(first and first_prb), "last_of_job": int(last and last_prb),
-                      "erased": int(erased), "marker": 0, "watchdog": 0, "bank": bank},
+                      "erased": int(erased), "no_state": 0, "marker": 0, "watchdog": 0,
+                      "bank": bank},
             "prb_flags": prb_flags,
             "yred": [0] * 16 if erased else [int(v) for v in np.asarray(y_red).reshape(-1)],
             "erased": erased})
         bench.expected_y0.append({
-            "close_prb": 0,
             "y0": [0] * 16 if erased else [int(v) for v in np.asarray(y0).reshape(-1)]})
 
 
@@ -411,14 +494,14 @@ def add_dead_prb(bench, rng, job, prb, count, first_prb=False, cut=False, with_e
         bench.expected_tokens.append({
             "tag": job.tag, "prb": prb, "re_idx": re_idx, "count": 1, "c_eff": job.c,
             "metric": [0] * 8, "sym": [0] * 128,
-            "flags": {"first_of_prb": int(first), "last_of_prb": 0,
+            "flags": {"first_of_prb": int(first), "last_of_prb": int(last),
                       "first_of_job": int(first and first_prb), "last_of_job": 0, "erased": 1,
-                      "marker": 0, "tightened": 0, "watchdog": 0, "bank": 0},
+                      "no_state": 1, "marker": 0, "tightened": 0, "watchdog": 0, "bank": 0},
             "prb_flags": zero_prb_flags(), "yred": [0] * 16, "erased": True})
-        bench.expected_y0.append({"close_prb": int(last), "y0": [0] * 16})
+        bench.expected_y0.append({"y0": [0] * 16})
 
 
-def add_marker(bench, job, prb, closes):
+def add_marker(bench, job, prb):
     bench.res.append(tw.pack(tw.RE, {
         "job": tw.job_fields(job), "prb": prb, "last_of_job": 1, "erased": 1, "no_state": 1,
         "marker": 1}))
@@ -426,9 +509,10 @@ def add_marker(bench, job, prb, closes):
         "tag": job.tag, "prb": prb, "re_idx": 0, "count": 1, "c_eff": job.c,
         "metric": [0] * 8, "sym": [0] * 128,
         "flags": {"first_of_prb": 0, "last_of_prb": 0, "first_of_job": 0, "last_of_job": 1,
-                  "erased": 1, "marker": 1, "tightened": 0, "watchdog": 0, "bank": 0},
+                  "erased": 1, "no_state": 1, "marker": 1, "tightened": 0, "watchdog": 0,
+                  "bank": 0},
         "prb_flags": zero_prb_flags(), "yred": [0] * 16, "erased": True})
-    bench.expected_y0.append({"close_prb": int(closes), "y0": [0] * 16})
+    bench.expected_y0.append({"y0": [0] * 16})
 
 
 @cocotb.test()
@@ -442,10 +526,53 @@ async def test_ended_job(dut):
     bench.ended = 1 << dead.seq
     add_dead_prb(bench, rng, dead, 0, 5, first_prb=True)
     add_dead_prb(bench, rng, dead, 1, 3, cut=True, with_entry=False)
-    add_marker(bench, dead, 1, closes=True)
+    add_marker(bench, dead, 1)
     add_prb(bench, rng, live, 0, 6, 0, 1, first_prb=True)
     add_prb(bench, rng, live, 1, 6, 1, 2, last_prb=True)
     for token in bench.expected_tokens:
         token["flags"].setdefault("tightened", 0)
     await bench.run()
     assert not bench.entries, "an entry was left in the buffer"
+
+
+@cocotb.test()
+async def test_erased_before_state(dut):
+    """An all-erased PRB whose REs arrive before its state entry waits, and its last RE frees the bank."""
+    bench = Bench(dut, seed=25, watermark=0xFFFF)
+    await bench.start()
+    rng = random.Random(2505)
+    job = Job(layers=3, mods=(1, 2, 3), m=4, c=48, tag=44, seq=6)
+    add_prb(bench, rng, job, 0, 5, 0, 0, first_prb=True)
+    waiting = len(bench.entries)
+    add_prb(bench, rng, job, 1, 7, 1, 1, erased_res=range(7), hold=400)
+    first_re = bench.entries[waiting].first_re
+    add_prb(bench, rng, job, 2, 5, 0, 2)
+    add_prb(bench, rng, job, 3, 5, 1, 3, last_prb=True)
+    for token in bench.expected_tokens:
+        token["flags"]["tightened"] = 0
+    held = bench.entries[waiting]
+    await bench.run()
+    dut._log.info("state entry available at cycle %s, first erased RE taken at cycle %d",
+                  held.available_at, bench.starts[first_re])
+    assert held.available_at is not None, "the held entry never became available"
+    assert bench.starts[first_re] > held.available_at, "erased RE passed before its state entry"
+
+
+@cocotb.test()
+async def test_second_hit_late(dut):
+    """A second parity hit on a stage word after the front end and the first stages were loaded."""
+    bench = Bench(dut, seed=26)
+    await bench.start()
+    rng = random.Random(2606)
+    job = Job(layers=8, mods=(2,) * 8, m=8, c=64, tag=55, seq=7)
+    word = tw.SA_RRED + 8 * 6 + 2
+    add_prb(bench, rng, job, 0, 6, 0, 0, first_prb=True)
+    add_prb(bench, rng, job, 1, 6, 1, 1, hits=[{word}, {word}], erase_from=LEVELS - 3)
+    add_prb(bench, rng, job, 2, 6, 0, 2)
+    add_prb(bench, rng, job, 3, 6, 1, 3, last_prb=True)
+    for token in bench.expected_tokens:
+        token["flags"]["tightened"] = 0
+    await bench.run()
+    assert [request["prb"] for request in bench.recomputes] == [1], "one recompute request for PRB 1"
+    parity = [event for event in bench.events if event[1] >> EV_PARITY_STATE & 1]
+    assert len(parity) == 2, f"{len(parity)} parity events"

@@ -17,11 +17,14 @@ module tdm_llr_tb_top
   input  logic [SWORD_W-1:0]       load_wr_data,
   input  logic                     load_set_valid,
   input  logic                     load_set_erase,
+  input  logic [SEQ_W+PRB_W-1:0]   load_set_tag,
   output logic [1:0]               load_bank_free,
   output logic                     llr_valid,
   input  logic                     llr_ready,
   output logic [$bits(tdm_llr_t)-1:0] llr_data,
   input  logic [LLR_MAG_W-1:0]     llr_clip,
+  input  logic                     abort,
+  input  logic [JOB_QUEUE_DEPTH-1:0] ended,
   output logic                     busy,
   output logic                     prb_done
 );
@@ -47,6 +50,7 @@ module tdm_llr_tb_top
   assign load_link.wr_data = load_wr_data;
   assign load_link.set_valid = load_set_valid;
   assign load_link.set_erase = load_set_erase;
+  assign load_link.set_tag = load_set_tag;
   assign load_bank_free = load_link.bank_free;
 
   // Output
@@ -59,9 +63,9 @@ module tdm_llr_tb_top
     ctl.cfg = '0;
     ctl.cfg.llr_clip = llr_clip;
   end
-  assign ctl.abort = 1'b0;
+  assign ctl.abort = abort;
   assign ctl.inject = '0;
-  assign ctl.ended = '0;
+  assign ctl.ended = ended;
   assign ctl.queue_valid = '0;
   assign ctl.queue_tag = '0;
   assign busy = ctl.busy;

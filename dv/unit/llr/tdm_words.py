@@ -31,7 +31,7 @@ TOKEN = [
     ("c_eff", 8), ("yred", 18, NUM_LEVELS), ("count", 4), ("metric", 32, MAX_M),
     ("sym", 10, MAX_M * NUM_LEVELS),
 ]
-Y0 = [("close_prb", 1), ("y0", 18, 2 * MAX_LAYERS)]
+Y0 = [("y0", 18, 2 * MAX_LAYERS)]
 LLR = [
     ("job", JOB), ("prb", 9), ("re_idx", 8), ("flags", RE_FLAGS), ("prb_flags", PRB_FLAGS),
     ("clipped", 1), ("clip_count", 8), ("llr", 8, 8 * MAX_LAYERS),
@@ -171,11 +171,11 @@ def token_word(job, prb, re_idx, flags, prb_flags=None, count=0, symbols=(), yre
     })
 
 
-def y0_word(y0, close_prb=0):
+def y0_word(y0):
     parts = []
     for j in range(MAX_LAYERS):
         parts += [int(y0[j][0]), int(y0[j][1])]
-    return pack(Y0, {"close_prb": close_prb, "y0": parts})
+    return pack(Y0, {"y0": parts})
 
 
 def llr_fields(word):

@@ -27,12 +27,14 @@ class Item:
 class Prb:
     """One PRB: its bank words (None for a bank-less PRB) and its tokens."""
 
-    def __init__(self, words=None, erase=False):
+    def __init__(self, words=None, erase=False, tag=0):
         self.words = words
         self.erase = erase
+        self.tag = tag
         self.items = []
         self.bank = 0
         self.loaded = False
+        self.load_delay = 0
 
 
 class Bench:
@@ -51,7 +53,7 @@ class Bench:
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
         for name in ("list_valid", "list_data", "y0_valid", "y0_data", "load_wr_valid",
                      "load_wr_bank", "load_wr_addr", "load_wr_data", "load_set_valid",
-                     "load_set_erase", "llr_ready"):
+                     "load_set_erase", "load_set_tag", "llr_ready", "abort", "ended"):
             getattr(dut, name).value = 0
         dut.llr_clip.value = self.clip
         dut.rst_n.value = 0
@@ -66,6 +68,8 @@ class Bench:
             if prb.words is None:
                 continue
             prb.bank = bank
+            for _ in range(prb.load_delay):
+                await RisingEdge(dut.clk)
             while True:
                 await ReadOnly()
                 free = int(dut.load_bank_free.value)
@@ -82,20 +86,17 @@ class Bench:
             dut.load_wr_bank.value = bank
             dut.load_set_valid.value = 1
             dut.load_set_erase.value = int(prb.erase)
+            dut.load_set_tag.value = prb.tag
             await RisingEdge(dut.clk)
             dut.load_set_valid.value = 0
             dut.load_set_erase.value = 0
             prb.loaded = True
             bank ^= 1
 
-    async def drive(self, valid, ready, data, words, waits=None):
+    async def drive(self, valid, ready, data, words):
         dut = self.dut
-        for index, word in enumerate(words):
+        for word in words:
             while self.rng.random() < self.in_stall:
-                await RisingEdge(dut.clk)
-
-            # The front end sends the last token of a PRB only once its banks are loaded
-            while waits is not None and waits[index] is not None and not waits[index].loaded:
                 await RisingEdge(dut.clk)
             getattr(dut, valid).value = 1
             getattr(dut, data).value = word
@@ -148,14 +149,9 @@ class Bench:
         self.received = 0
         total = len(self.expected)
         self.dut._log.info("%d PRBs, %d tokens, %d outputs", len(prbs), len(items), total)
-        waits = []
-        for prb in prbs:
-            for number, item in enumerate(prb.items):
-                last = number == len(prb.items) - 1
-                waits.append(prb if last and prb.words is not None else None)
         cocotb.start_soon(self.loader(prbs))
         tokens = cocotb.start_soon(self.drive("list_valid", "list_ready", "list_data",
-                                              [item.token for item in items], waits))
+                                              [item.token for item in items]))
         sides = cocotb.start_soon(self.drive("y0_valid", "y0_ready", "y0_data",
                                              [item.y0 for item in items]))
         await self.monitor(total)
@@ -174,12 +170,10 @@ def flags(**values):
     return base
 
 
-def expected_of(job, prb, re_idx, token_flags, prb_flags, llr=None, clip_count=0, close=0,
-                marked=0):
+def expected_of(job, prb, re_idx, token_flags, prb_flags, llr=None, clip_count=0, marked=0):
     out_flags = dict(token_flags)
-    erased = token_flags["erased"] or token_flags["marker"] or marked
+    erased = token_flags["erased"] or token_flags["marker"] or token_flags["no_state"] or marked
     out_flags["erased"] = int(bool(erased))
-    out_flags["last_of_prb"] = int(bool(token_flags["last_of_prb"] or close))
     out_prb = dict(prb_flags)
     if marked:
         out_prb["erased"] = 1
@@ -228,7 +222,7 @@ def build_prb(rng, job, prb_index, count, clip, ebn0=20.0, spread=0, header_flag
               token_prb_flags=None, erased_res=()):
     state, y, nvar = channel_state(rng, job, ebn0)
     words = tw.state_words(state, job, prb=prb_index, flags=header_flags)
-    prb = Prb(tw.llr_words(words))
+    prb = Prb(tw.llr_words(words), tag=(job.seq << 9) | prb_index)
     header = {"erased": int(state.erased), "rank_def": int(state.rank_def),
               "capped": int(state.prb_capped), "recomputed": 0}
     header.update(header_flags or {})
@@ -314,8 +308,8 @@ async def test_clip_register_and_gain(dut):
 
 
 @cocotb.test()
-async def test_erasures_and_closers(dut):
-    """Erased REs, banks loaded as erased, markers, closing markers and bank-less PRBs."""
+async def test_erasures_and_markers(dut):
+    """Erased REs, banks loaded as erased, markers and PRBs without state."""
     bench = Bench(dut, seed=14)
     await bench.start()
     rng = random.Random(404)
@@ -335,26 +329,18 @@ async def test_erasures_and_closers(dut):
                                     marked=1)
     prbs.append(marked)
 
-    # Bank-less PRB of an ended job: erased tokens, the last one closed through the y0 word
+    # PRB without state: erased tokens that pass without a bank and release none
     bankless = Prb(None)
     for re_idx in range(4):
-        token_flags = flags(first_of_prb=int(re_idx == 0), erased=1, bank=1)
-        close = int(re_idx == 3)
-        bankless.items.append(Item(tw.token_word(job, 2, re_idx, token_flags),
-                                   tw.y0_word(np.zeros((8, 2)), close_prb=close),
-                                   expected_of(job, 2, re_idx, token_flags, {}, close=close)))
+        token_flags = flags(first_of_prb=int(re_idx == 0), last_of_prb=int(re_idx == 3), erased=1,
+                            no_state=1)
+        bankless.items.append(Item(tw.token_word(job, 2, re_idx, token_flags), tw.y0_word(np.zeros((8, 2))),
+                                   expected_of(job, 2, re_idx, token_flags, {})))
     prbs.append(bankless)
-
-    # Orphan PRB closed by a marker that leaves nothing behind
-    orphan = build_prb(rng, job, 3, 1, 127)
-    closer_flags = flags(marker=1, erased=1, last_of_prb=1)
-    orphan.items = [Item(tw.token_word(job, 3, 0, closer_flags), tw.y0_word(np.zeros((8, 2))),
-                         None)]
-    prbs.append(orphan)
 
     # Job end marker
     end = Prb(None)
-    end_flags = flags(marker=1, erased=1, last_of_job=1)
+    end_flags = flags(marker=1, erased=1, no_state=1, last_of_job=1)
     end.items.append(Item(tw.token_word(job, 3, 0, end_flags), tw.y0_word(np.zeros((8, 2))),
                           expected_of(job, 3, 0, end_flags, {})))
     prbs.append(end)
@@ -364,6 +350,37 @@ async def test_erasures_and_closers(dut):
     prbs.append(build_prb(rng, random_job(rng), 5, 5, 127))
     set_bank_bits(prbs)
     await bench.run(prbs)
+
+
+@cocotb.test()
+async def test_erased_before_bank(dut):
+    """Erased REs of a PRB with state wait for its late bank, and the last one frees it."""
+    bench = Bench(dut, seed=16, in_stall=0.1)
+    await bench.start()
+    rng = random.Random(606)
+    prbs = [build_prb(rng, random_job(rng), 0, 4, 127)]
+    job = random_job(rng)
+    late = build_prb(rng, job, 1, 6, 127, erased_res=range(6))
+    late.load_delay = 300
+    prbs.append(late)
+    for index in range(2, 5):
+        prbs.append(build_prb(rng, random_job(rng), index, 4, 127))
+    set_bank_bits(prbs)
+    starts = {}
+
+    async def watch():
+        while True:
+            await ReadOnly()
+            if int(dut.list_valid.value) and int(dut.list_ready.value):
+                fields = tw.unpack(tw.TOKEN, int(dut.list_data.value))
+                starts.setdefault(fields["prb"], late.loaded)
+            await RisingEdge(dut.clk)
+
+    watcher = cocotb.start_soon(watch())
+    await bench.run(prbs)
+    watcher.cancel()
+    assert starts[1], "an erased RE of the late PRB was taken before its bank was set"
+    dut._log.info("late PRB held until its bank was set, later PRBs matched")
 
 
 @cocotb.test()
@@ -386,7 +403,7 @@ async def test_py3gpp_mapping(dut):
             H[layer, layer] = 1.0
         nvar = 1e-3
         state = bt.prepare(stimulus.channel_words(H), stimulus.quantize_nvar(nvar), job)
-        prb = Prb(tw.llr_words(tw.state_words(state, job, prb=index)))
+        prb = Prb(tw.llr_words(tw.state_words(state, job, prb=index)), tag=(job.seq << 9) | index)
         for re_idx in range(4):
             bits = [rng.randint(0, 1) for _ in range(con.BITS[mod] * layers)]
             symbols = np.asarray(nrSymbolModulate(np.array(bits, dtype=np.int8), names[mod]))

@@ -28,6 +28,7 @@ module tdm_search_tb_top
   output logic [SWORD_W-1:0]           llr_wr_data,
   output logic                         llr_set_valid,
   output logic                         llr_set_erase,
+  output logic [SEQ_W+PRB_W-1:0]       llr_set_tag,
   input  logic [1:0]                   llr_bank_free,
   output logic                         list_valid,
   input  logic                         list_ready,
@@ -36,6 +37,7 @@ module tdm_search_tb_top
   input  logic                         y0_ready,
   output logic [$bits(tdm_y0_t)-1:0]   y0_data,
   input  logic [$bits(tdm_cfg_t)-1:0]  cfg,
+  input  logic                         abort,
   input  logic [JOB_QUEUE_DEPTH-1:0]   ended,
   output logic [NUM_EVENTS-1:0]        event_hit,
   output logic [TAG_W+PRB_W-1:0]       event_info,
@@ -82,6 +84,7 @@ module tdm_search_tb_top
   assign llr_wr_data = llr_load.wr_data;
   assign llr_set_valid = llr_load.set_valid;
   assign llr_set_erase = llr_load.set_erase;
+  assign llr_set_tag = llr_load.set_tag;
   assign llr_load.bank_free = llr_bank_free;
 
   // Outputs
@@ -94,7 +97,7 @@ module tdm_search_tb_top
 
   // Control sideband
   assign ctl.cfg = tdm_cfg_t'(cfg);
-  assign ctl.abort = 1'b0;
+  assign ctl.abort = abort;
   assign ctl.inject = '0;
   assign ctl.ended = ended;
   assign ctl.queue_valid = '0;

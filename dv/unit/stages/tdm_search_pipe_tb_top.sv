@@ -19,7 +19,10 @@ module tdm_search_pipe_tb_top #(
   input  logic [tdm_pkg::SWORD_W-1:0]        load_data,
   input  logic                               load_set_valid,
   input  logic                               load_set_erase,
+  input  logic [tdm_pkg::SEQ_W+tdm_pkg::PRB_W-1:0] load_tag,
   output logic [LEVELS-1:0][1:0]             bank_free,
+  input  logic                               abort,
+  input  logic [tdm_pkg::JOB_QUEUE_DEPTH-1:0] ended,
   input  logic [tdm_pkg::WDOG_W-1:0]         watchdog_limit,
   output logic                               watchdog_hit,
   output logic [3:0]                         m_max
@@ -51,7 +54,10 @@ module tdm_search_pipe_tb_top #(
     .load_data(load_data),
     .load_set_valid(load_set_valid),
     .load_set_erase(load_set_erase),
+    .load_tag(load_tag),
     .bank_free(bank_free),
+    .abort(abort),
+    .ended(ended),
     .watchdog_limit(watchdog_limit),
     .watchdog_hit(watchdog_hit)
   );

@@ -36,6 +36,12 @@ class Prb:
         self.bank = bank
         self.erase = erase
         self.tokens = []
+        self.load_delay = 0
+        self.loaded_at = None
+
+    def tag(self):
+        prb = self.tokens[0]["prb"] if self.tokens else 0
+        return (self.job.seq << 9) | prb
 
 
 class Bench:
@@ -62,6 +68,8 @@ class Bench:
         for token in prb.tokens:
             expected, loads = st.expected_token(token, prb.state, prb.job, self.watchdog_limit,
                                                 bank_erased=prb.erase)
+            if prb.load_delay:
+                expected["waits_for"] = prb
             self.expected.append(expected)
             if loads is not None:
                 self.loads.append(loads)
@@ -79,6 +87,9 @@ class Bench:
         dut.load_data.value = 0
         dut.load_set_valid.value = 0
         dut.load_set_erase.value = 0
+        dut.load_tag.value = 0
+        dut.abort.value = 0
+        dut.ended.value = 0
         dut.watchdog_limit.value = self.watchdog_limit
         await ClockCycles(dut.clk, 4)
         dut.rst_n.value = 1
@@ -89,6 +100,8 @@ class Bench:
         """Load every PRB into every stage in pipeline order, each bank once it is free."""
         dut = self.dut
         for prb in self.prbs:
+            for _ in range(prb.load_delay):
+                await RisingEdge(dut.clk)
             for level in reversed(range(LEVELS)):
                 while True:
                     await ReadOnly()
@@ -108,11 +121,13 @@ class Bench:
                     dut.load_valid.value = 0
                 dut.load_set_valid.value = 1
                 dut.load_set_erase.value = int(prb.erase)
+                dut.load_tag.value = prb.tag()
                 dut.load_bank.value = prb.bank
                 dut.load_level.value = level
                 await RisingEdge(dut.clk)
                 dut.load_set_valid.value = 0
                 dut.load_set_erase.value = 0
+            prb.loaded_at = self.cycle
 
     async def source(self):
         dut = self.dut
@@ -164,6 +179,9 @@ class Bench:
         assert self.expected, "output token with nothing expected"
         expected = self.expected.popleft()
         index = self.received
+        waits_for = expected.pop("waits_for", None)
+        if waits_for is not None:
+            assert waits_for.loaded_at is not None, f"token {index} left before its banks were loaded"
         st.check_list(got, min(expected["job"]["m"], M_MAX))
         for field in ("prb", "re_idx", "flags", "count", "c_eff", "yred"):
             assert got[field] == expected[field], (
@@ -391,3 +409,24 @@ async def test_throughput(dut):
         if loads.max() <= 40:
             assert worst_interval <= 5.05, (
                 f"{worst_interval:.2f} cycles per RE in a stage with at most {loads.max()} candidates")
+
+
+@cocotb.test()
+async def test_erased_before_bank(dut):
+    """Erased REs of a PRB with state wait for its late banks, and the last one frees them."""
+    Clock(dut.clk, 2, unit="ns").start()
+    rng = np.random.default_rng(12)
+    bench = Bench(dut, 12, in_rate=1.0, out_rate=0.8)
+    await bench.reset()
+    layers = min(3, MAX_LAYERS)
+    bench.add_prb(random_prb(rng, 0, layers, random_mods(rng, layers), M_MAX, 80, 1, 0, 4, 15.0, 0))
+    late = random_prb(rng, 1, layers, random_mods(rng, layers), M_MAX, 80, 1, 0, 5, 15.0, 1)
+    for token in late.tokens:
+        token["flags"]["erased"] = 1
+    late.load_delay = 300
+    bench.add_prb(late)
+    for number in range(2, 5):
+        bench.add_prb(random_prb(rng, number % 2, layers, random_mods(rng, layers), M_MAX, 80, 1, 0, 4,
+                                 15.0, number))
+    await bench.run()
+    dut._log.info("late banks set by cycle %d, every later PRB matched", late.loaded_at)
