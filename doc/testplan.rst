@@ -232,8 +232,9 @@ full state buffer cannot take yet. In this saturated run the search sets the pac
 
 The recovery figures of the CI tests were at most 1,219 cycles for an abort (with the input
 complete), 26 cycles for a rejected push and 0 cycles added for an RE framing error or an
-RE-buffer parity hit. A channel-buffer parity hit shortened the run. The figures for the
-channel framing errors and the state-buffer parity hit are missing, because those tests fail.
+RE-buffer parity hit. A channel framing error or a channel-buffer parity hit shortened the
+run, because the erased PRB skips the search. The figures for a missing ``tlast`` and for a
+state-buffer parity hit are missing, because those tests fail.
 
 Not built yet
 -------------
