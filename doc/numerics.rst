@@ -205,8 +205,10 @@ For ``k = 0 .. L-1``:
 
 1. Pick the remaining column with the smallest norm. Ties go to the lowest original
    index. Set ``perm[k]`` to it and call it ``p``.
-2. Floor the pivot. ``NFLOOR = 2^18`` (a diagonal of ``2^-5``). If ``n_p < NFLOOR`` the
-   PRB is flagged rank deficient and ``n = NFLOOR``, otherwise ``n = n_p``.
+2. Floor the pivot. ``NFLOOR = 2^10`` (a diagonal of ``2^-9``). If ``n_p < NFLOOR`` the
+   PRB is flagged rank deficient and ``n = NFLOOR``, otherwise ``n = n_p``. The floor lies
+   below the MMSE term of every column at the sweep points, so a well-formed channel with
+   a nonzero noise variance is never floored.
 3. ``(m, e) = rsqrt(n)`` and ``xn`` is the normalized input of that call.
    The diagonal is ``R[k][k] = sat(rnd(xn * m, 31 - e), 18) + j0`` and its reciprocal is
    ``rcp[k] = {mant = m, shift = e - 14}``.

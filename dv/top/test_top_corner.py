@@ -36,9 +36,9 @@ async def test_rank_deficient(dut):
         job = random_job(rng, layers=layers, prb_count=1, tag=70 + index, lll_en=index)
         stim = make_stimulus(job, 7100 + index, ebn0_db=30.0, channel=channel)
 
-        # Report the smallest noise variance, so that the extension cannot lift the rank
+        # Report a zero noise variance, so that the extension cannot lift the rank
         for prb in stim.prbs:
-            prb.nvar_q = 1
+            prb.nvar_q = 0
         flags = [state.rank_def for state in model_states(stim)]
         if not all(flags):
             raise CheckError(f"{name}: the model does not flag rank deficiency")

@@ -24,7 +24,7 @@ module tdm_qr
   localparam int unsigned ACC_W = VAL_W + 4;
   localparam int unsigned RCP_BIAS = 14;
   localparam int unsigned DIAG_BASE = 30;
-  localparam logic [NORM_W-1:0] NORM_FLOOR = 1 << 18;
+  localparam logic [NORM_W-1:0] NORM_FLOOR = 1 << 10;
   localparam int unsigned LIST_DEPTH = 4;
   localparam int unsigned LIST_W = $clog2(LIST_DEPTH);
   localparam int unsigned LIST_COUNT_W = $clog2(LIST_DEPTH + 1);

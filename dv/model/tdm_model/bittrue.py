@@ -13,7 +13,7 @@ NUM_LEVELS = 16
 VAL_W = 18
 SYM_W = 10
 MET_W = 32
-NFLOOR = 1 << 18
+NFLOOR = 1 << 10
 KEY_LIMIT = 1 << 62
 
 

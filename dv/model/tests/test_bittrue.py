@@ -170,7 +170,7 @@ def test_qr_flags_dead_channel_and_duplicates():
     H[:, 1, 0] = 2048
     state = bt.qr(H, 0, job)
     assert state.rank_def == 1
-    assert state.R[1, 1, 0] == 128
+    assert state.R[1, 1, 0] == 8
     state = bt.qr(np.zeros((8, 8, 2)), 0, job)
     assert state.rank_def == 1
 
