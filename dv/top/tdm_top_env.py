@@ -598,9 +598,11 @@ class TopEnv:
         return channel, received
 
     def send_beats(self, source, prbs):
-        for beats in prbs:
-            for frame_beats in frames_of(beats):
-                source.send_nowait(frame_of(frame_beats))
+        # Frame the whole job at once, because the source closes every frame with tlast and
+        # a PRB without tlast must run into the next one
+        beats = [beat for prb in prbs for beat in prb]
+        for frame_beats in frames_of(beats):
+            source.send_nowait(frame_of(frame_beats))
 
     def send(self, job_stim, channel=None, received=None):
         built_channel, built_received = self.job_beats(job_stim)
