@@ -51,6 +51,9 @@ ELAB_PARAMS_tdm_ram_sp_macros := $(patsubst -G%,--param %,$(LINT_PARAMS_tdm_ram_
 
 all: ci
 
+# Units whose share of the mutant table runs in CI
+MUTANT_UNITS ?= ctl ingest qr lll state_buf search search_pipe llr out
+
 # Lint, elab and test, all three run even when one fails
 ci:
 	@status=0; \
@@ -183,3 +186,30 @@ PROOFS ?= *
 
 formal:
 	@python3 dv/formal/run_formal.py --jobs $(JOBS) --build $(FORMAL_BUILD) --proofs "$(PROOFS)"
+
+# Targets and studies, outside CI
+.PHONY: throughput accuracy accuracy-quick operating-point
+
+# Full 273-PRB 8x8 64QAM job at 23 dB through tdm_top
+throughput:
+	@python3 dv/top/throughput.py --sim "$(SIM)"
+
+# Hard-decision BER of the bit-true model against floating-point QRM-MLD
+accuracy:
+	@python3 dv/model/accuracy.py --full
+
+accuracy-quick:
+	@python3 dv/model/accuracy.py --quick
+
+# Expansion constant and stage load at the sweep points
+operating-point:
+	@python3 dv/model/operating_point.py --full
+
+# Deliberate test bugs, each applied to a copy of the tree and run against its unit's tests
+.PHONY: mutants mutants-draw
+
+mutants:
+	@python3 scripts/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(JOBS)
+
+mutants-draw:
+	@bash scripts/mutants/draw.sh $(or $(COUNT),30)
