@@ -22,6 +22,7 @@ module tdm_state_buf_checker
   input logic               rd_perr,
   input logic               rd_pop,
   input logic               rd_invalidate,
+  input logic               abort,
   input logic [ENTRY_W-1:0] head,
   input logic [COUNT_W-1:0] count,
   input logic [STATE_ENTRIES-1:0] complete
@@ -39,6 +40,10 @@ module tdm_state_buf_checker
   a_reset_empty : assert property (@(posedge clk)
     !rst_n |=> count == '0 && !rd_rvalid)
   else $error("state buffer not empty after reset");
+
+  a_abort_empty : assert property (@(posedge clk) disable iff (!rst_n)
+    abort |=> count == '0 && !rd_avail)
+  else $error("state buffer holds entries after an abort");
 
   // One port, the reader wins
   a_reader_wins : assert property (@(posedge clk) disable iff (!rst_n)
@@ -117,6 +122,7 @@ bind tdm_state_buf tdm_state_buf_checker u_state_buf_checker (
   .rd_perr(state_rd.perr),
   .rd_pop(state_rd.pop),
   .rd_invalidate(state_rd.invalidate),
+  .abort(ctl.abort),
   .head(head),
   .count(count),
   .complete(complete)

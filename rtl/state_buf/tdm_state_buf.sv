@@ -49,13 +49,13 @@ module tdm_state_buf
   assign commit_fire = state_wr.commit && state_wr.ready;
   assign drop_fire = state_wr.drop;
   assign commit_new = commit_fire && !state_wr.redo;
-  assign commit_redo = commit_fire && state_wr.redo;
+  assign commit_redo = commit_fire && state_wr.redo && (count != '0);
   assign tail = head + ENTRY_W'(count);
   assign write_entry = state_wr.redo ? head : tail;
 
-  // Entry bookkeeping
+  // Entry bookkeeping, every entry freed by an abort
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || ctl.abort) begin
       head <= '0;
       count <= '0;
       complete <= '0;

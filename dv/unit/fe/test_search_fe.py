@@ -576,3 +576,57 @@ async def test_second_hit_late(dut):
     assert [request["prb"] for request in bench.recomputes] == [1], "one recompute request for PRB 1"
     parity = [event for event in bench.events if event[1] >> EV_PARITY_STATE & 1]
     assert len(parity) == 2, f"{len(parity)} parity events"
+
+
+@cocotb.test()
+async def test_abort_preloaded(dut):
+    """An abort while every bank holds a PRB that has no RE, then a job that starts at bank 0."""
+    bench = Bench(dut, seed=27)
+    await bench.start()
+    rng = random.Random(2707)
+    dead = Job(layers=2, mods=(1, 1), m=4, c=40, tag=70, seq=2)
+    live = Job(layers=4, mods=(0, 1, 2, 3), m=8, c=60, tag=71, seq=3)
+    add_prb(bench, rng, dead, 0, 5, 0, 0, first_prb=True)
+    add_prb(bench, rng, dead, 1, 5, 1, 1, with_res=False)
+    bench.hold_res_from = len(bench.res)
+    add_marker(bench, dead, 1)
+    for prb in range(3):
+        add_prb(bench, rng, live, prb, 5, prb % 2, 2 + prb, first_prb=prb == 0, last_prb=prb == 2,
+                after_abort=True)
+    for token in bench.expected_tokens:
+        token["flags"].setdefault("tightened", 0)
+    bench.lenient = {dead.tag}
+    bench.abort_mask = 1 << dead.seq
+    bench.end_ended_after = 6
+    bench.abort_when = lambda cycle, tokens, stages, llr: tokens >= 5 and llr[1]
+    await bench.run()
+    assert bench.aborted_at is not None, "the abort was never given"
+    dut._log.info("abort at cycle %d with PRB 1 loaded everywhere, next job matched", bench.aborted_at)
+
+
+@cocotb.test()
+async def test_abort_mid_prb(dut):
+    """An abort in the middle of a PRB while the next PRB is being loaded, then a clean job."""
+    bench = Bench(dut, seed=28, re_stall=0.0)
+    await bench.start()
+    rng = random.Random(2808)
+    dead = Job(layers=8, mods=(2,) * 8, m=8, c=80, tag=80, seq=4)
+    live = Job(layers=3, mods=(1, 0, 2), m=4, c=50, tag=81, seq=5)
+    add_prb(bench, rng, dead, 0, 20, 0, 0, first_prb=True)
+    add_prb(bench, rng, dead, 1, 20, 1, 1, last_prb=True)
+    dead_tokens = len(bench.expected_tokens)
+    bench.hold_res_from = len(bench.res)
+    for prb in range(3):
+        add_prb(bench, rng, live, prb, 6, prb % 2, 2 + prb, first_prb=prb == 0, last_prb=prb == 2,
+                after_abort=True)
+    for token in bench.expected_tokens:
+        token["flags"]["tightened"] = 0
+    bench.lenient = {dead.tag}
+    bench.abort_mask = 1 << dead.seq
+    bench.end_ended_after = dead_tokens
+    bench.abort_when = lambda cycle, tokens, stages, llr: tokens >= 8
+    await bench.run()
+    after = len(bench.no_state_tokens)
+    dut._log.info("abort at cycle %d, %d REs of the ended job passed without state", bench.aborted_at, after)
+    assert after > 0, "no RE of the ended job passed after the abort"
+    assert all(index < dead_tokens for index in bench.no_state_tokens)

@@ -384,6 +384,78 @@ async def test_erased_before_bank(dut):
 
 
 @cocotb.test()
+async def test_abort(dut):
+    """An abort with REs inside and a bank loaded for a PRB without REs, then a clean run."""
+    bench = Bench(dut, seed=17, in_stall=0.0, out_stall=0.3)
+    await bench.start()
+    rng = random.Random(707)
+    job = random_job(rng, layers=6, seq=9)
+    dead = build_prb(rng, job, 0, 10, 127)
+    preloaded = build_prb(rng, job, 1, 1, 127)
+    preloaded.items = []
+    cocotb.start_soon(bench.loader([dead, preloaded]))
+    outputs = []
+    taken_after = []
+    state = {"aborted": False}
+
+    async def collect():
+        # The output is held until the abort, so that REs wait inside the unit
+        while len(outputs) < len(dead.items):
+            dut.llr_ready.value = int(state["aborted"] and bench.rng.random() >= bench.out_stall)
+            await ReadOnly()
+            if int(dut.llr_valid.value) and int(dut.llr_ready.value):
+                outputs.append(tw.llr_fields(int(dut.llr_data.value)))
+            await RisingEdge(dut.clk)
+
+    collector = cocotb.start_soon(collect())
+    aborted = False
+    for index, item in enumerate(dead.items):
+        if index == 5:
+            while not preloaded.loaded:
+                await RisingEdge(dut.clk)
+            dut.abort.value = 1
+            dut.ended.value = 1 << job.seq
+            aborted = True
+            state["aborted"] = True
+            await RisingEdge(dut.clk)
+            dut.abort.value = 0
+            dut._log.info("abort after %d REs sent, %d out", index, len(outputs))
+        dut.list_valid.value = 1
+        dut.list_data.value = item.token
+        dut.y0_valid.value = 1
+        dut.y0_data.value = item.y0
+        while True:
+            await ReadOnly()
+            taken = int(dut.list_ready.value)
+            await RisingEdge(dut.clk)
+            if taken:
+                break
+        taken_after.append(aborted)
+        dut.list_valid.value = 0
+        dut.y0_valid.value = 0
+    await collector
+
+    # REs of the ended job leave in order, and those taken after the abort leave erased
+    for index, got in enumerate(outputs):
+        expected = dead.items[index].expected
+        assert (got["prb"], got["re_idx"]) == (expected["prb"], expected["re_idx"]), f"RE {index} out of order"
+        assert got["flags"]["last_of_prb"] == expected["flags"]["last_of_prb"], f"RE {index}: last_of_prb"
+        if taken_after[index]:
+            assert got["flags"]["erased"] and got["llr"] == [0] * 64 and got["clip_count"] == 0, \
+                f"RE {index} taken after the abort is not erased"
+    dut._log.info("%d REs of the ended job out, %d taken after the abort", len(outputs), sum(taken_after))
+    await ClockCycles(dut.clk, 4)
+    assert int(dut.load_bank_free.value) == 3, "banks not free after the abort"
+    assert int(dut.busy.value) == 0, "unit busy after the ended REs left"
+    dut.ended.value = 0
+
+    # The next job loads bank 0 first and matches the model
+    prbs = [build_prb(rng, random_job(rng, seq=10), index, 4, 127) for index in range(3)]
+    set_bank_bits(prbs)
+    await bench.run(prbs)
+
+
+@cocotb.test()
 async def test_py3gpp_mapping(dut):
     """Noise-free identity channel: LLR signs give back the bits mapped by py3gpp."""
     from py3gpp import nrSymbolModulate

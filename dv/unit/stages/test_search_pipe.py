@@ -40,7 +40,7 @@ class Prb:
         self.loaded_at = None
 
     def tag(self):
-        prb = self.tokens[0]["prb"] if self.tokens else 0
+        prb = self.tokens[0]["prb"] if self.tokens else getattr(self, "number", 0)
         return (self.job.seq << 9) | prb
 
 
@@ -430,3 +430,78 @@ async def test_erased_before_bank(dut):
                                  15.0, number))
     await bench.run()
     dut._log.info("late banks set by cycle %d, every later PRB matched", late.loaded_at)
+
+
+@cocotb.test()
+async def test_abort_mid_prb(dut):
+    """An abort with REs in the stages and banks loaded for a PRB without REs, then a clean job."""
+    Clock(dut.clk, 2, unit="ns").start()
+    rng = np.random.default_rng(31)
+    bench = Bench(dut, 31, in_rate=1.0, out_rate=0.5)
+    await bench.reset()
+    layers = MAX_LAYERS
+    dead = random_prb(rng, 0, layers, random_mods(rng, layers), M_MAX, 128, 1, 0, 12, 15.0, 5)
+    preloaded = Prb(dead.job, st.random_state(rng, dead.job, 15.0)[0], 1)
+    preloaded.number = 6
+    bench.prbs = [dead, preloaded]
+    cocotb.start_soon(bench.loader())
+    words = [st.pack_token(token) for token in dead.tokens]
+    sent_after = set()
+    outputs = []
+    aborted = False
+
+    async def sink():
+        while len(outputs) < len(words):
+            dut.tok_o_ready.value = int(bench.rng.random() < 0.5)
+            await ReadOnly()
+            if int(dut.tok_o_valid.value) and int(dut.tok_o_ready.value):
+                outputs.append(st.unpack_token(int(dut.tok_o_data.value)))
+            await RisingEdge(dut.clk)
+
+    collector = cocotb.start_soon(sink())
+    for index, word in enumerate(words):
+        if index == 8:
+            # Abort once the other PRB's banks are loaded too, with REs spread over the stages
+            while preloaded.loaded_at is None:
+                await RisingEdge(dut.clk)
+            dut.abort.value = 1
+            dut.ended.value = 1 << dead.job.seq
+            aborted = True
+            await RisingEdge(dut.clk)
+            dut.abort.value = 0
+            dut._log.info("abort with %d REs sent and %d out", index, len(outputs))
+        dut.tok_i_valid.value = 1
+        dut.tok_i_data.value = word
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.tok_i_ready.value):
+                break
+        if aborted:
+            sent_after.add(index)
+        dut.tok_i_valid.value = 0
+    await collector
+
+    # Every RE of the ended job leaves in order; those sent after the abort pass untouched, erased
+    for index, got in enumerate(outputs):
+        token = dead.tokens[index]
+        assert (got["prb"], got["re_idx"]) == (token["prb"], token["re_idx"]), f"RE {index} out of order"
+        if index in sent_after:
+            expected = dict(token)
+            expected["flags"] = dict(token["flags"], erased=1)
+            for field in ("flags", "count", "metric", "sym", "yred"):
+                assert got[field] == expected[field], f"RE {index} after the abort: {field} differs"
+    dut._log.info("%d REs of the ended job left, %d of them sent after the abort", len(outputs), len(sent_after))
+    await ClockCycles(dut.clk, 2)
+    await ReadOnly()
+    assert int(dut.bank_free.value) == (1 << (2 * LEVELS)) - 1, "banks not free after the abort"
+    await RisingEdge(dut.clk)
+    dut.ended.value = 0
+
+    # The next job starts at bank 0 again and matches the model
+    bench = Bench(dut, 32, in_rate=0.9, out_rate=0.9)
+    bench.stage_times = [[] for _ in range(LEVELS)]
+    for number in range(3):
+        layers = int(rng.integers(1, MAX_LAYERS + 1))
+        bench.add_prb(random_prb(rng, number % 2, layers, random_mods(rng, layers), M_MAX, 96, 1, 1, 5,
+                                 18.0, 7 + number))
+    await bench.run()

@@ -21,6 +21,7 @@ module tdm_state_buf_tb_top
   input  logic               rd_pop,
   input  logic               rd_invalidate,
   input  logic               inject,
+  input  logic               abort,
   output logic               busy
 );
 
@@ -49,7 +50,7 @@ module tdm_state_buf_tb_top
 
   // Control sideband
   assign ctl.cfg = '0;
-  assign ctl.abort = 1'b0;
+  assign ctl.abort = abort;
   assign ctl.inject = {1'b0, inject};
   assign ctl.ended = '0;
   assign ctl.queue_valid = '0;

@@ -14,7 +14,7 @@ READ_LATENCY = 2
 
 IDLE = {
     "wr_valid": 0, "wr_addr": 0, "wr_data": 0, "wr_commit": 0, "wr_redo": 0, "wr_drop": 0,
-    "rd_en": 0, "rd_addr": 0, "rd_pop": 0, "rd_invalidate": 0, "inject": 0,
+    "rd_en": 0, "rd_addr": 0, "rd_pop": 0, "rd_invalidate": 0, "inject": 0, "abort": 0,
 }
 
 
@@ -107,7 +107,13 @@ async def test_slow_reader(dut):
     await run_traffic(dut, seed=21, cycles=6000, write_rate=0.95, read_rate=0.1)
 
 
-async def run_traffic(dut, seed, cycles, write_rate, read_rate):
+@cocotb.test()
+async def test_abort(dut):
+    """Aborts free every entry while the writer and the reader are busy, and traffic goes on."""
+    await run_traffic(dut, seed=34, cycles=8000, write_rate=0.9, read_rate=0.4, abort_rate=0.004)
+
+
+async def run_traffic(dut, seed, cycles, write_rate, read_rate, abort_rate=0.0):
     Clock(dut.clk, 2, unit="ns").start()
     for name, value in IDLE.items():
         getattr(dut, name).value = value
@@ -119,7 +125,8 @@ async def run_traffic(dut, seed, cycles, write_rate, read_rate):
     model = Model()
     writer = Writer(rng, model)
     reads = deque([None] * READ_LATENCY)
-    stats = {"reads": 0, "pops": 0, "invalidates": 0, "flips": 0, "refused": 0, "full": 0}
+    stats = {"reads": 0, "pops": 0, "invalidates": 0, "flips": 0, "refused": 0, "full": 0, "aborts": 0,
+             "flushed": 0}
     read_set = set()
     sampled = None
 
@@ -128,8 +135,13 @@ async def run_traffic(dut, seed, cycles, write_rate, read_rate):
 
         # Apply the transfers of the edge just taken
         if sampled is not None:
-            (valid, address, data, commit, redo, drop), ready, inject, pop, invalidate = sampled
+            (valid, address, data, commit, redo, drop), ready, inject, pop, invalidate, abort = sampled
             flip = model.flip_pending or inject
+            if abort:
+                stats["aborts"] += 1
+                stats["flushed"] += len(model.entries)
+                model.entries.clear()
+                read_set.clear()
             if valid and ready:
                 target = model.entries[0] if redo else writer_tail(model, writer)
                 writer.words[address] = (data, flip)
@@ -168,8 +180,17 @@ async def run_traffic(dut, seed, cycles, write_rate, read_rate):
                 model.entries[0].complete = False
                 stats["invalidates"] += 1
 
-        # Writer
-        write = writer.drive(dut, write_rate)
+        # Abort, with the writer dropping its entry in the same cycle
+        abort = int(abort_rate > 0 and rng.random() < abort_rate)
+        if abort:
+            writer.held = None
+            writer.plan = None
+            writer.redo = False
+            writer.words = {}
+            writer.pending_entry = None
+            write = (0, 0, 0, 0, 0, 1)
+        else:
+            write = writer.drive(dut, write_rate)
         if write[0] and not write[4] and model.full:
             stats["full"] += 1
         (dut.wr_valid.value, dut.wr_addr.value, dut.wr_data.value, dut.wr_commit.value,
@@ -178,7 +199,7 @@ async def run_traffic(dut, seed, cycles, write_rate, read_rate):
         # Reader
         read_address = None
         pop = invalidate = 0
-        if model.avail and rng.random() < read_rate:
+        if model.avail and not abort and rng.random() < read_rate:
             head = model.entries[0]
             choice = rng.random()
             if choice < 0.8:
@@ -194,6 +215,7 @@ async def run_traffic(dut, seed, cycles, write_rate, read_rate):
         dut.rd_invalidate.value = invalidate
         inject = int(rng.random() < 0.01)
         dut.inject.value = inject
+        dut.abort.value = abort
 
         await ReadOnly()
 
@@ -214,7 +236,7 @@ async def run_traffic(dut, seed, cycles, write_rate, read_rate):
             reads.append(model.entries[0].words[read_address])
         else:
             reads.append(None)
-        sampled = (write, int(dut.wr_ready.value), inject, pop, invalidate)
+        sampled = (write, int(dut.wr_ready.value), inject, pop, invalidate, abort)
 
         if cycle % 2000 == 1999:
             dut._log.info("cycle %d: %d committed, %d redone, %d dropped, %s", cycle + 1,
@@ -230,6 +252,8 @@ async def run_traffic(dut, seed, cycles, write_rate, read_rate):
     if read_rate < 0.3:
         assert stats["full"] > 0, "the buffer never filled"
     assert stats["flips"] > 0 and stats["invalidates"] > 0 and writer.redone > 0, "error paths not exercised"
+    if abort_rate > 0:
+        assert stats["aborts"] > 5 and stats["flushed"] > 5, "aborts did not meet stored entries"
 
 
 def writer_tail(model, writer):
