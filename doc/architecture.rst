@@ -145,12 +145,23 @@ PRB context
 ~~~~~~~~~~~
 
 Every consumer of PRB state (the front end, each stage and tdm_llr) holds two coefficient
-banks with a valid bit each, and every token carries the bank bit of its PRB. A consumer
-releases a bank when the last token of its PRB leaves it. The loader then writes the next
-PRB's part of the state into the bank and sets its valid bit, serving consumers in
-pipeline order. A consumer holds a token whose bank is not valid yet. No token can read a
-bank while it is rewritten, and pipeline latency never stalls a PRB switch. A
-state-buffer entry is popped once its last consumer is loaded.
+banks with a valid bit each, and every token carries the bank bit of its PRB. The loader
+writes a PRB's part of the state into a free bank and sets its valid bit, serving
+consumers in pipeline order, and each bank keeps the ``{seq, prb}`` of the PRB loaded into
+it. A state-buffer entry is popped once its last consumer is loaded.
+
+A token whose PRB has a state entry (``no_state`` clear) waits at each consumer until its
+bank is valid, even when the token is erased, and the PRB's last token releases the bank
+when it leaves that consumer. A token with ``no_state`` set, or of a job with
+``ctl.ended`` set, neither waits for a bank nor releases one and leaves erased. No token
+can read a bank while it is rewritten, and pipeline latency never stalls a PRB switch. A
+bound assertion checks that every token that uses a bank matches the bank's
+``{seq, prb}``.
+
+An abort flushes all PRB context in its cycle. tdm_state_buf frees every entry, the loader
+abandons its entry, every consumer clears both valid bits, and the front end and the
+loader restart their bank pointers at 0. Work still in flight belongs to ended jobs and
+passes without a bank.
 
 Job parameters (layers, modulations, ``M``, ``C``, delta, cap, LLR scale and the job's
 sequence number) travel with every PRB and RE token from tdm_ingest, so units never look

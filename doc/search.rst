@@ -35,12 +35,12 @@ Datapath
 An RE that is not erased occupies the issue stage for 4 cycles, one group of four rows a
 cycle (rows 0 to 7 give ``y0``, rows 8 to 15 give ``y_red``). Every product has its own
 register stage, and the results appear 8 cycles after the last group. The front end
-therefore takes one RE every 4 cycles, which is faster than the stages. An erased RE, a
-marker and a closing marker use one issue cycle and carry zeros.
+therefore takes one RE every 4 cycles, which is faster than the stages. An erased RE and a
+marker use one issue cycle and carry zeros.
 
 The front end sends every token to the stages together with its ``y0`` word to the side
 FIFO, so the two streams hold the same tokens in the same order. ``tdm_llr`` pairs them one
-to one. The FIFO is a one-port RAM in which writes have priority, and a two-entry buffer
+to one. The ``y0`` word carries nothing else. The FIFO is a one-port RAM in which writes have priority, and a two-entry buffer
 after the RAM feeds ``y0_o``. The stage output ``tok_o`` is valid only while the FIFO has
 room, and nothing else writes the FIFO, so a token that is offered always stays offered.
 
@@ -57,15 +57,17 @@ Token fields
      - value
    * - ``job``, ``prb``, ``re_idx``
      - from the RE record
+   * - ``flags.no_state``
+     - the RE record's ``no_state``, or the job has ``ctl.ended`` set
    * - ``flags.erased``
-     - the RE record's ``erased``, a marker, a job that has ended or has ``no_state`` set, or
-       a PRB whose bank was loaded as erased
-   * - ``flags.last_of_prb``
-     - set only when the token closes a PRB that owns a bank (see below)
+     - the RE record's ``erased``, a marker, ``no_state``, or a PRB whose front end bank
+       was loaded as erased
+   * - ``flags.last_of_prb``, ``first_of_job``, ``last_of_job``, ``marker``
+     - from the RE record
    * - ``flags.tightened``
      - the backlog rule, never on an erased RE
    * - ``flags.bank``
-     - bank of the PRB's context, zero for a PRB without a bank
+     - bank of the PRB's context, zero for a token without state
    * - ``prb_flags``
      - the state header's flags, with ``recomputed`` after a parity hit and ``erased`` after
        a second one
@@ -101,33 +103,63 @@ the last word.
        ``SA_REG`` to ``SA_REG + 7``
 
 When every consumer holds its part, the loader pops the entry and sends its ``chan_entry``
-on ``chan_free_o``. A PRB whose header has ``flags.erased`` set, or whose job ends during
-the load, gets its banks set valid with ``set_erase`` and no words. The entry of an ended
-job releases no channel entry.
+on ``chan_free_o``. A PRB whose header has ``flags.erased`` set gets its banks set valid
+with ``set_erase`` and no words. With every ``set_valid`` the loader gives the PRB's
+``{seq, prb}`` on ``set_tag`` (``load_tag`` for the stages), and the consumer keeps it with
+the bank.
 
-The front end sends a non-erased token only when its own bank of the PRB is valid. It
-sends the token that closes a PRB only when every consumer holds its bank for that PRB.
-Every consumer therefore sees ``set_valid`` for a bank before the token that releases it,
-even when every token of the PRB is erased and passes without waiting.
+Bank rules
+~~~~~~~~~~
 
-A consumer must not let a token use a bank whose closing token is still inside it. The
-stages and ``tdm_llr`` drop a bank's valid bit for new tokens as soon as the closing token
-enters and free the bank once that token has left.
+A token needs a bank when its PRB has a state entry, whether the token is erased or not.
+Such a token has ``no_state`` clear and its job does not have ``ctl.ended`` set. Each
+consumer (the front end, every stage and ``tdm_llr``) applies the same rules.
 
-Abort and PRBs without a bank
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+* A token that needs a bank waits until the bank named by ``flags.bank`` is valid. The front
+  end also waits until its head context is the token's ``{seq, prb}``.
+* The token with ``last_of_prb`` releases the bank when it leaves the consumer. The stages
+  and ``tdm_llr`` drop the valid bit for new tokens as soon as that token enters and report
+  the bank free once it has left.
+* A token with ``no_state`` set, or whose job has ``ctl.ended`` set, neither waits for a
+  bank nor releases one, and it leaves erased. A consumer checks ``ctl.ended`` itself, so a
+  token that was sent with state before an abort is treated the same way.
 
-A PRB owns a bank when its state entry was given a context. The tokens of a PRB of an
-ended job that has no context cross the stages with ``last_of_prb`` clear, and the closing
-token sets ``close_prb`` in its ``y0`` word instead. ``tdm_llr`` then sets ``last_of_prb`` on
-its output word. No bank is released by such a PRB.
+The last token of a PRB may leave the front end before the loader has reached the later
+consumers. It then waits at the first consumer whose bank is not loaded yet, so no consumer
+ever sees the release of a bank before its ``set_valid``. This also covers an all-erased PRB
+whose REs arrive before its state entry.
 
-A marker closes the PRB that is open when it arrives, because after an abort the last
-released RE of a PRB may lack ``last_of_prb``. When the job's ``last_of_job`` token is an
-ended job's, the front end holds it until the loader neither works on nor still has to
-read an entry of that job. Contexts of that job that got no token are then closed with a
-marker of the front end's own (``marker = 1``, ``last_of_job = 0``, ``last_of_prb = 1``),
-which ``tdm_llr`` absorbs after it has released the bank.
+A bound assertion in every consumer checks that each token that uses a bank carries the
+``{seq, prb}`` of the PRB loaded into it.
+
+Abort
+~~~~~
+
+At the abort every token and every state entry inside the block belongs to an ended job,
+because a job is started on the channel stream before any of its work arrives. The abort
+therefore flushes all PRB context in the cycle in which ``ctl.abort`` is high:
+
+* ``tdm_state_buf`` frees every entry.
+* The loader abandons its entry, discards the reads still in flight and resets its bank
+  pointer to 0. A recompute request that is already offered stays offered until it is
+  taken.
+* The front end drops both contexts and resets its token bank pointer to 0.
+* Every stage and ``tdm_llr`` clears both bank valid bits.
+
+Tokens already in flight, and tokens of ended jobs that arrive later, then pass as tokens
+without state. A state entry of an ended job that reaches the loader after the abort is
+popped without any load and releases no channel entry, because ``tdm_ingest`` returns the
+channel entries of ended jobs itself.
+
+A stage that has started issuing the survivor pairs of an RE finishes that RE even when an
+abort ends its job in the middle, because the RE must leave in order. Its result is
+discarded downstream.
+
+No token needs a separate closing mark. A token without state keeps the ``last_of_prb`` of
+its record, so the output can still end the PRB's packet, and the abort frees every
+context that never got a token. The ``y0`` word therefore has no close bit, and the front
+end never sends markers of its own. A marker from ``tdm_ingest`` is a token without state
+like any other.
 
 Parity recovery
 ~~~~~~~~~~~~~~~
@@ -137,9 +169,11 @@ its reads to return, invalidates the entry and sends the header's ``tdm_prb_info
 ``recompute = 1`` on ``recompute_o``. When the entry is available again it reads the header
 again and resumes with the consumer that failed. Consumers loaded before the hit keep
 their banks, because a recompute gives the same words. A second hit on the same entry
-erases the PRB: the failing consumer and every later one get banks loaded as erased, and
-the front end erases the PRB's tokens from then on. If the job ends while the loader
-waits for the recompute, the entry is popped.
+erases the PRB from the failing consumer on. That consumer and every later one get banks
+loaded as erased, so the PRB's tokens leave erased even when the front end has already
+computed them. A header word read with ``perr`` is still kept, because the recompute request
+must name the PRB. If the job has ended while the loader waits for the recompute, the entry
+is popped.
 
 Backlog watermark
 ~~~~~~~~~~~~~~~~~
@@ -182,9 +216,8 @@ LLR unit
 --------
 
 ``tdm_llr`` pairs every token from the stages with the next ``y0`` word and computes the LLRs
-of the tdm_llr section of the numerics document. A token that needs its bank waits until
-the bank is valid. A token that meets a bank loaded as erased leaves erased, with
-``prb_flags.erased`` set.
+of the tdm_llr section of the numerics document. The bank rules above apply. A token that
+meets a bank loaded as erased leaves erased, with ``prb_flags.erased`` set.
 
 Each RE takes 4 cycles, two candidates a cycle. Candidate metrics pass a 12-stage pipeline
 (``T v``, clipping and bits, ``R u``, the error vector, squares in their own stage, and an
@@ -196,11 +229,11 @@ sign. The whole unit stalls as one pipeline when ``llr_o`` is not ready.
 
 The output word holds the LLR bytes in output order, byte ``n`` in ``llr[n]``, so
 ``tdm_out`` copies them without reordering. Flags are those of the token, with ``erased``
-also set for markers and erased banks and ``last_of_prb`` also set by ``close_prb``.
-``prb_flags`` also holds the flags of the bank's own header, so a PRB recomputed after its
-first tokens passed the front end is still flagged. A marker with ``last_of_job = 0`` only
-releases its bank and produces no word. ``ctl.prb_done`` pulses when a PRB's bank is
-released.
+also set for markers, tokens without state and erased banks. ``prb_flags`` also holds the
+flags of the bank's own header, so a PRB recomputed after its first tokens passed the front
+end is still flagged. Every token produces one output word. ``ctl.prb_done`` pulses when a
+PRB's bank is released. The release happens when the closing token leaves ``llr_o``, and it
+is skipped when the job has ended since, because the abort has already cleared the bank.
 
 Checkers
 --------
@@ -211,15 +244,19 @@ Checkers
    * - checker
      - properties
    * - ``tdm_llr_checker``
-     - output handshake, a token uses only a valid bank that is not closing, no write or
-       ``set_valid`` into a valid bank, every release hits a valid bank, erased words carry
-       no LLR and no clips
+     - output handshake, a token uses only a valid bank that is not closing and whose tag
+       is the token's ``{seq, prb}``, no write or ``set_valid`` into a valid bank, every
+       release hits a valid bank, erased words carry no LLR and no clips
    * - ``tdm_llr_sign_checker``
      - every LLR byte has the sign of the best candidate's bit and a magnitude from 1 to the
        clip
    * - ``tdm_search_fe_checker``
-     - output handshakes, token and ``y0`` word leave together, a closing token only with
-       every bank loaded, ``tightened`` only on REs that are not erased
+     - output handshakes, token and ``y0`` word leave together, a token with state only
+       with its context loaded and tagged with its ``{seq, prb}``, markers without state,
+       ``tightened`` only on REs that are not erased
+   * - ``tdm_search_stage_checker``
+     - a token that needs a bank starts only on a valid bank tagged with its
+       ``{seq, prb}``, work only with a bank, one final list per RE
 
 Testbenches
 -----------
@@ -227,8 +264,21 @@ Testbenches
 ``dv/unit/llr`` runs ``tdm_llr`` against the model's ``llr`` function on search results of
 random channels for every layer count, on lists with far-off candidates, duplicates and
 ties, with a small clip, a zero gain and ``M = 1``, with erased REs, banks loaded as erased,
-bank-less PRBs and closing markers, and with symbols mapped by py3gpp on a noise-free
-identity channel. ``dv/unit/fe`` runs the front end alone against the model's front end,
-with a model of the state buffer, the stage banks and the LLR banks. It covers back-to-back
-jobs and PRB switches with bank reloads and random stalls, erased REs and PRBs, the backlog
-rule with a slow output, and one and two parity hits.
+tokens without state and markers, and with symbols mapped by py3gpp on a noise-free
+identity channel. It also holds erased REs of a PRB whose bank is loaded late, and it aborts
+with REs inside and a bank loaded for a PRB that has no RE, after which the next job must
+match the model.
+
+``dv/unit/fe`` runs the front end alone against the model's front end, with a model of the
+state buffer, the stage banks and the LLR banks. It covers back-to-back jobs and PRB
+switches with bank reloads and random stalls, erased REs and PRBs, the backlog rule with a
+slow output, one and two parity hits, a second hit after the front end and the first
+stages were loaded, an all-erased PRB whose REs arrive before its state entry, an abort
+while every bank holds a PRB without REs, and an abort in the middle of a PRB. Every bank
+load is checked against its tag.
+
+``dv/unit/stages`` runs the stage pipeline against the model's search, including erased
+REs that wait for late banks and an abort with REs in the stages. The ``bank_tag`` test
+runs a small pipeline and ``tdm_llr`` with a token of the loaded PRB, which must pass, and
+with a token of another PRB, which must fire the tag assertions of the stages and of
+``tdm_llr``.
