@@ -42,8 +42,10 @@ VERILATOR_OPTIONS = [
     "-Wno-style",
 ]
 
-# The generated model is large, and -O1 compiles it in about half the time of the default -Os
-MAKE_OPTIONS = ["OPT_FAST=-O1", "OPT_SLOW=-O1", "OPT_GLOBAL=-O1"]
+# The top model is about 110 MB of C++. -O1 compiles its evaluation code in about half the time of the
+# default -Os, and the set-up code, which runs once, is left unoptimized because its coverage set-up is one
+# function that takes GCC over 15 minutes at -O1 and half a minute at -O0.
+MAKE_OPTIONS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 print_lock = threading.Lock()
 children = set()
