@@ -437,18 +437,19 @@ The channel draws are the first 2,000 of the operating-point study.
      - 4.0
      - 128
      - 1,536,000
-     - 62
-     - 4.0e-5
+     - 0
+     - 0
      - 0
      - 4
-     - miss
+     - met
 
 At these points both detectors make very few errors, so no point reaches 100 errors from
-both detectors and the ratio is not resolved anywhere. The five points without errors are
-met only in the sense that neither detector erred in the bits that were run. The miss at
-8x8 64QAM 23 dB comes from two channel draws (45 and 17 bit errors) on which the
-floating-point detector with the same M makes no error. Both PRBs are flagged rank
-deficient, because the residual norm of the last pivot falls below the floor of the
-numerics document once the columns carry the 64QAM scale. About 1 % of the PRBs at this
-point are flagged so. In these PRBs ``y0`` differs from its floating-point value by up to
-0.05, which is a large part of the last diagonal entry (0.031 after the floor).
+both detectors and the ratio is not resolved anywhere. Every point is met only in the
+sense that neither detector erred in the bits that were run.
+
+An earlier run, with the QR pivot floor at a diagonal of 2^-5, missed at 8x8 64QAM 23 dB
+with 62 model errors and none from QRM-MLD. The errors came from two channel draws that
+were flagged rank deficient, because the residual norm of their last pivot fell below that
+floor once the columns carried the 64QAM scale, and about 1 % of the PRBs at this point
+were floored. The floor now lies below the MMSE term of every column at the sweep points,
+and the same channel draws give no error.
