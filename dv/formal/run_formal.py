@@ -34,6 +34,10 @@ PROOFS = [
     Proof("fifo_depth4_registered", "tdm_fifo.sby", "depth4_registered"),
     Proof("fifo_depth3_registered", "tdm_fifo.sby", "depth3_registered"),
     Proof("elastic", "tdm_elastic.sby"),
+    Proof("out", "tdm_out.sby", "bounded"),
+    Proof("out_reach", "tdm_out.sby", "reach"),
+    Proof("search_pipe_order", "tdm_search_pipe.sby", "order"),
+    Proof("search_pipe_reach", "tdm_search_pipe.sby", "reach"),
 ]
 
 

@@ -47,14 +47,14 @@ module tdm_out_order_sva
 
   // Beats of an RE from its layers and modulations, one LLR byte per bit
   function automatic logic [2:0] beat_count(logic [LAYER_W-1:0] layers, tdm_mod_e [MAX_LAYERS-1:0] mods);
-    int unsigned bytes;
-    bytes = 0;
+    logic [6:0] bytes;
+    bytes = '0;
     for (int unsigned layer = 0; layer < MAX_LAYERS; layer++) begin
-      if (layer < 32'(layers)) begin
-        bytes = bytes + 2 * (32'(mods[layer]) + 1);
+      if (LAYER_W'(layer) < layers) begin
+        bytes = bytes + 7'({3'(mods[layer]) + 3'd1, 1'b0});
       end
     end
-    return 3'((bytes + BEAT_BYTES - 1) / BEAT_BYTES);
+    return 3'((bytes + 7'(BEAT_BYTES - 1)) >> 4);
   endfunction
 
   logic push;

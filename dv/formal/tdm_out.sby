@@ -1,0 +1,25 @@
+[tasks]
+bounded
+reach
+
+[options]
+bounded: mode bmc
+bounded: depth 12
+reach: mode cover
+reach: depth 12
+
+[engines]
+bounded: abc bmc3
+reach: smtbmc yices
+
+[script]
+read_slang tdm_pkg.sv tdm_stream_if.sv tdm_ctl_if.sv tdm_elastic.sv tdm_out.sv tdm_out_formal.sv --top tdm_out_formal
+prep -top tdm_out_formal
+
+[files]
+../../rtl/pkg/tdm_pkg.sv
+../../rtl/if/tdm_stream_if.sv
+../../rtl/if/tdm_ctl_if.sv
+../../rtl/common/tdm_elastic.sv
+../../rtl/out/tdm_out.sv
+tdm_out_formal.sv
