@@ -171,8 +171,8 @@ again and resumes with the consumer that failed. Consumers loaded before the hit
 their banks, because a recompute gives the same words. A second hit on the same entry
 erases the PRB from the failing consumer on. That consumer and every later one get banks
 loaded as erased, so the PRB's tokens leave erased even when the front end has already
-computed them. A header word read with ``perr`` is still kept, because the recompute request
-must name the PRB. If the job has ended while the loader waits for the recompute, the entry
+computed them. The loader reads the whole header even after a hit and keeps header words read
+with ``perr``, because the recompute request must name the PRB. If the job has ended while the loader waits for the recompute, the entry
 is popped.
 
 Backlog watermark

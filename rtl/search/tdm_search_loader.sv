@@ -177,7 +177,8 @@ module tdm_search_loader
   end
 
   // Reads in flight
-  assign issue = (state == HEADER_READ || (state == WORDS && !erase_mode)) && !error && !abort
+  // The header is read in full even after a parity hit, because the recompute request needs it
+  assign issue = ((state == HEADER_READ) || ((state == WORDS) && !erase_mode && !error)) && !abort
               && (pending_count != PENDING_W'(PENDING));
   assign issue_header = (state == HEADER_READ);
   assign issue_addr = issue_header ? SADDR_W'(SA_HDR) + SADDR_W'(header_count) : segment_start + word;
@@ -209,7 +210,7 @@ module tdm_search_loader
     end
   end
 
-  // Returned words, dropped after a parity hit and after an abort. A header word is kept even
+  // Returned words, dropped after a parity hit and after an abort. Header words are kept even
   // with a parity error, because the recompute request must still name the PRB.
   assign discard = abort || (state == ABANDON);
   assign deliver = retire && !retired.header && !error && !state_rd.perr && !discard;
@@ -293,9 +294,7 @@ module tdm_search_loader
         end
 
         HEADER_READ: begin
-          if (error) begin
-            state <= HEADER_WAIT;
-          end else if (issue) begin
+          if (issue) begin
             header_count <= header_count + 1'b1;
             if (header_count == 3'(HDR_USED - 1)) begin
               state <= HEADER_WAIT;

@@ -630,3 +630,24 @@ async def test_abort_mid_prb(dut):
     dut._log.info("abort at cycle %d, %d REs of the ended job passed without state", bench.aborted_at, after)
     assert after > 0, "no RE of the ended job passed after the abort"
     assert all(index < dead_tokens for index in bench.no_state_tokens)
+
+
+@cocotb.test()
+async def test_header_hit_first(dut):
+    """A parity hit on the first header word of the first entry still names the PRB in the request."""
+    bench = Bench(dut, seed=29)
+    await bench.start()
+    rng = random.Random(2909)
+    job = Job(layers=2, mods=(3, 1), m=4, c=70, tag=99, seq=8)
+    add_prb(bench, rng, job, 5, 4, 0, 3, first_prb=True, hits=[{0}])
+    add_prb(bench, rng, job, 6, 4, 1, 4, last_prb=True)
+    for token in bench.expected_tokens:
+        token["flags"]["tightened"] = 0
+    await bench.run()
+    assert len(bench.recomputes) == 1, f"{len(bench.recomputes)} recompute requests"
+    request = bench.recomputes[0]
+    dut._log.info("recompute request for seq %d tag %d PRB %d entry %d", request["job"]["seq"],
+                  request["job"]["tag"], request["prb"], request["chan_entry"])
+    assert (request["job"]["seq"], request["job"]["tag"], request["prb"], request["chan_entry"]) == \
+        (job.seq, job.tag, 5, 3), "recompute request does not name the PRB"
+    assert request["recompute"]
