@@ -918,8 +918,9 @@ The six performance counters are 32 bits wide, wrap around and are cleared toget
 write to ``PERF_CLEAR``. A cleared counter starts counting in the cycle after the write.
 ``PERF_CYCLES`` counts every clock cycle. ``PERF_RES_OUT`` counts REs whose last beat has
 been taken from the output stream, erased REs included. The busy counters count cycles in
-which the unit holds any work, and the PRB counters count PRBs that the unit has
-finished. The preprocessing figure of a run is the larger of ``PERF_QR_BUSY /
+which the unit computes or writes its result. A unit that holds a finished PRB only
+because the next unit cannot take it is not counted, because the next unit is then the
+one at work. The PRB counters count PRBs that the unit has finished. The preprocessing figure of a run is the larger of ``PERF_QR_BUSY /
 PERF_QR_PRBS`` and ``PERF_LLL_BUSY / PERF_LLL_PRBS``.
 
 Parity error injection

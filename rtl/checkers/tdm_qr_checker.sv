@@ -92,9 +92,9 @@ module tdm_qr_checker
     root_pending <= 2'd1)
   else $error("more than one root in flight");
 
-  a_busy_result : assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid |-> busy)
-  else $error("result offered while not busy");
+  a_busy_read : assert property (@(posedge clk) disable iff (!rst_n)
+    chan_req |-> busy)
+  else $error("channel read while not busy");
 
   // Shape of every result
   logic shape_ok;

@@ -176,7 +176,7 @@ module tdm_lll
         ctl.event_info <= {held.info.job.tag, held.info.prb};
       end
       ctl.prb_done <= writer_committed;
-      ctl.busy <= held_valid || !writer_idle;
+      ctl.busy <= (held_valid && !core_done) || (!writer_idle && !(state_wr.valid && !state_wr.ready));
       prb_measured <= result_take;
       if (result_take) begin
         prb_cycles <= core_cycles;

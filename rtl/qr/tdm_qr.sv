@@ -708,6 +708,8 @@ module tdm_qr
     ctl.event_info <= {info.job.tag, info.prb};
   end
 
-  assign ctl.busy = (state != ST_IDLE) || out_valid || (list_issued != list_count);
+  // A finished result that waits for tdm_lll does not count, because tdm_lll is busy then
+  assign ctl.busy = ((state != ST_IDLE) && !((state == ST_FINISH) && !finish_fire && !abandon))
+                  || (list_issued != list_count);
 
 endmodule
