@@ -6,6 +6,7 @@ top=""
 cocotb=0
 seed=1
 threads=1
+random_init=""
 options=()
 while [[ $# -gt 0 ]]; do
   case "$1" in
@@ -15,6 +16,7 @@ while [[ $# -gt 0 ]]; do
     --define) options+=(-D "$2"); shift 2 ;;
     --seed) seed="$2"; shift 2 ;;
     --threads) threads="$2"; shift 2 ;;
+    --random-init) random_init="$2"; shift 2 ;;
     --) shift; break ;;
     *) echo "sim.sh: unknown option $1" >&2; exit 2 ;;
   esac
@@ -22,6 +24,11 @@ done
 [[ -n "$top" ]] || { echo "sim.sh: --top is required" >&2; exit 2; }
 
 options+=(--top "$top" --timescale 1ns/1ps --seed "$seed" --threads "$threads" --build-threads "$threads")
+
+# Start the top from a random two-state value in every register and memory word
+if [[ -n "$random_init" ]]; then
+  options+=(--two-state="random:$random_init" --two-state-module "$top")
+fi
 
 # The caller sets the cocotb variables of the test (modules, paths, results file, seed)
 if [[ $cocotb -eq 1 ]]; then
