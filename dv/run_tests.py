@@ -36,6 +36,7 @@ ENTRY_KEYS = {
     "filter",
     "seed",
     "timeout",
+    "random_init",
 }
 
 
@@ -55,6 +56,7 @@ class Entry:
     filter: str | None = None
     seed: int = DEFAULT_SEED
     timeout: int = DEFAULT_TIMEOUT
+    random_init: int | None = None
 
 
 @dataclass
@@ -177,6 +179,8 @@ def run_entry(entry, sim, build_root, threads):
             command += ["--param", f"{name}={value}"]
         for define in entry.defines:
             command += ["--define", define]
+        if entry.random_init is not None:
+            command += ["--random-init", str(entry.random_init)]
         command.append("--")
         if entry.unit:
             command += unit_files(entry.unit)
