@@ -10,3 +10,4 @@
 -f rtl/checkers/tdm_out_checkers.f
 rtl/checkers/tdm_cover_ctl.sv
 rtl/checkers/tdm_cover_top.sv
+rtl/checkers/tdm_cover_search.sv

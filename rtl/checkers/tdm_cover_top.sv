@@ -29,11 +29,6 @@ module tdm_cover_top
   input logic                       list_ready,
   input logic [C_W-1:0]             list_c,
   input logic [C_W-1:0]             list_c_eff,
-  input logic [M_W-1:0]             list_m,
-  input logic                       list_adaptive_en,
-  input logic                       list_erased,
-  input logic                       list_marker,
-  input logic [CNT_W-1:0]           list_count,
   input logic [CAP_W-1:0]           lll_swaps,
   input logic                       record_valid,
   input logic                       record_ready,
@@ -52,6 +47,8 @@ module tdm_cover_top
   localparam int unsigned U_CAPPED = 6;
   localparam int unsigned U_RECOMPUTED = 7;
   localparam int unsigned U_PRB_ERASED = 8;
+  localparam int unsigned U_JOB_FIRST = 10;
+  localparam int unsigned U_JOB_LAST = 11;
   localparam int unsigned U_ABORTED = 12;
 
   logic ch_take;
@@ -60,6 +57,7 @@ module tdm_cover_top
   logic ch_inside;
   logic re_inside;
   logic [2:0] out_beats;
+  logic out_in_job;
   logic [TAG_W-1:0] re_job_tag;
   logic re_job_seen;
   logic perm_sorted;
@@ -69,12 +67,13 @@ module tdm_cover_top
   assign re_take = re_tvalid && re_tready;
   assign out_take = out_tvalid && out_tready;
 
-  // Packet state of the input streams and beat count of the output RE
+  // Packet state of the input streams, beat count of the output RE and job state of the output
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ch_inside <= 1'b0;
       re_inside <= 1'b0;
       out_beats <= '0;
+      out_in_job <= 1'b0;
       re_job_tag <= '0;
       re_job_seen <= 1'b0;
     end else begin
@@ -90,6 +89,11 @@ module tdm_cover_top
       end
       if (out_take) begin
         out_beats <= out_tuser[U_FIRST] ? 3'd1 : out_beats + 3'd1;
+        if (out_tuser[U_JOB_LAST]) begin
+          out_in_job <= 1'b0;
+        end else if (out_tuser[U_JOB_FIRST]) begin
+          out_in_job <= 1'b1;
+        end
       end
     end
   end
@@ -122,7 +126,7 @@ module tdm_cover_top
     ch_take && ch_sop && ch_soj && re_job_seen && re_inside && ch_tag != re_job_tag);
 
   // Reset in the middle of traffic
-  c_reset_in_output : cover property (@(posedge clk) rst_n && out_tvalid ##1 !rst_n);
+  c_reset_in_output : cover property (@(posedge clk) rst_n && out_in_job ##1 !rst_n);
   c_reset_in_input : cover property (@(posedge clk) rst_n && (ch_inside || re_inside) ##1 !rst_n);
 
   // Preprocessing and search
@@ -130,12 +134,6 @@ module tdm_cover_top
   c_lll_swap : cover property (@(posedge clk) disable iff (!rst_n) lll_swaps != '0);
   c_c_eff_reduced : cover property (@(posedge clk) disable iff (!rst_n)
     list_valid && list_ready && list_c_eff < list_c);
-  c_adaptive_below_m : cover property (@(posedge clk) disable iff (!rst_n)
-    list_valid && list_ready && list_adaptive_en && !list_erased && !list_marker
-    && list_count != '0 && CNT_W'(list_count) < CNT_W'(list_m));
-  c_adaptive_at_m : cover property (@(posedge clk) disable iff (!rst_n)
-    list_valid && list_ready && list_adaptive_en && !list_erased && !list_marker
-    && CNT_W'(list_count) == CNT_W'(list_m));
 
   // Output flags
   c_re_erased : cover property (@(posedge clk) disable iff (!rst_n)
@@ -191,11 +189,6 @@ bind tdm_top tdm_cover_top u_cover_top (
   .list_ready       (list_link.ready),
   .list_c           (list_link.data.job.c),
   .list_c_eff       (list_link.data.c_eff),
-  .list_m           (list_link.data.job.m),
-  .list_adaptive_en (list_link.data.job.adaptive_en),
-  .list_erased      (list_link.data.flags.erased),
-  .list_marker      (list_link.data.flags.marker),
-  .list_count       (list_link.data.count),
   .lll_swaps        (u_lll.u_core.swaps),
   .record_valid     (record_link.valid),
   .record_ready     (record_link.ready),
