@@ -109,13 +109,23 @@ def load_exclusions():
             rules.append(f'coverage_off -file "*{path}"')
             records.append((path, None, reason))
             continue
-        lines = [number for number, text in enumerate(source.read_text().splitlines(), start=1)
-                 if match in text]
+        text = source.read_text().splitlines()
+        lines = [number for number, line in enumerate(text, start=1) if match in line]
         if len(lines) != 1:
             sys.exit(f"{EXCLUSIONS.relative_to(ROOT)}: '{match}' is on {len(lines)} lines of {path}, "
                      "it must name exactly one")
-        rules.append(f'coverage_off -file "*{path}" -lines {lines[0]}')
-        records.append((path, lines[0], reason))
+        first = last = lines[0]
+
+        # Extend to the first line at or after it that holds the closing text
+        through = item.get("through")
+        if through is not None:
+            ends = [number for number, line in enumerate(text, start=1) if number >= first and through in line]
+            if not ends:
+                sys.exit(f"{EXCLUSIONS.relative_to(ROOT)}: '{through}' follows no '{match}' in {path}")
+            last = ends[0]
+        span = str(first) if first == last else f"{first}-{last}"
+        rules.append(f'coverage_off -file "*{path}" -lines {span}')
+        records.append((path, span, reason))
     return rules, records
 
 
