@@ -37,8 +37,8 @@ OPERATORS = [
 TEST_FOLDERS = {
     "ctl": ["ctl"],
     "ingest": ["ingest"],
-    "qr": ["qr"],
-    "lll": ["lll"],
+    "qr": ["qr", "recompute"],
+    "lll": ["lll", "recompute"],
     "state_buf": ["state_buf"],
     "search": ["fe"],
     "search_pipe": ["stages"],

@@ -118,6 +118,7 @@ def run_row(row, build, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="", help="units whose rows run, separated by spaces")
+    parser.add_argument("--ids", default="", help="only these rows, separated by spaces")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=1800)
@@ -125,6 +126,8 @@ def main():
 
     units = set(arguments.units.split())
     rows = [row for row in load_rows() if row["unit"] in units]
+    if arguments.ids:
+        rows = [row for row in rows if row["id"] in arguments.ids.split()]
     skipped = [row for row in load_rows() if row["unit"] not in units]
     waivers = load_waivers()
     build = ROOT / arguments.build

@@ -365,6 +365,9 @@ async def test_descriptor_rules(dut):
     d = good_desc(rng)
     d["first_prb"], d["prb_count"] = 200, 74
     cases.append(("range", d))
+    d = good_desc(rng)
+    d["first_prb"], d["prb_count"] = 260, 14
+    cases.append(("range past PRB 255", d))
     for word, bit in [(0, 23), (0, 26), (0, 31), (1, 9), (1, 15), (1, 25), (1, 31), (2, 8), (2, 31)]:
         d = good_desc(rng)
         d["reserved"][word] = 1 << bit
@@ -397,7 +400,7 @@ async def test_descriptor_rules(dut):
     bench.log.info("boundary descriptors are accepted")
     boundaries = []
     for first, number, layers, delta, m in [(272, 1, 1, 50, 1), (0, 273, 8, 99, 8),
-                                            (100, 173, 4, 75, 4)]:
+                                            (100, 173, 4, 75, 4), (260, 13, 2, 60, 2)]:
         d = good_desc(rng)
         d.update(first_prb=first, prb_count=number, layers=layers, delta=delta, m=m)
         boundaries.append(d)
