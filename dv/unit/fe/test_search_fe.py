@@ -62,6 +62,7 @@ class Bench:
         self.after_abort = []
         self.hold_res_from = None
         self.end_ended_after = None
+        self.busy_cycles = 0
 
     async def start(self):
         dut = self.dut
@@ -97,6 +98,12 @@ class Bench:
             cycle += 1
             idle += 1
             assert idle < limit, f"stuck at token {tok_index}, y0 {y0_index}, RE {re_index}"
+
+            # Busy while a taken RE has not left as a token and a y0 word
+            if re_index > tok_index or tok_index > y0_index:
+                assert int(dut.busy.value), (f"busy low in cycle {cycle} with {re_index - tok_index} "
+                                             f"tokens and {tok_index - y0_index} y0 words inside")
+                self.busy_cycles += 1
 
             # RE source
             if re_valid and int(dut.re_ready.value):
@@ -513,6 +520,22 @@ def add_marker(bench, job, prb):
                   "bank": 0},
         "prb_flags": zero_prb_flags(), "yred": [0] * 16, "erased": True})
     bench.expected_y0.append({"y0": [0] * 16})
+
+
+@cocotb.test()
+async def test_busy_without_state(dut):
+    """Tokens of an ended job pass one at a time with no context, and busy stays high for each."""
+    bench = Bench(dut, seed=30, re_stall=0.9, tok_stall=0.3, y0_stall=0.3)
+    await bench.start()
+    rng = random.Random(3010)
+    dead = Job(layers=4, mods=(1, 2, 3, 0), m=8, c=60, tag=95, seq=11)
+    bench.ended = 1 << dead.seq
+    add_dead_prb(bench, rng, dead, 0, 6, first_prb=True, with_entry=False)
+    add_dead_prb(bench, rng, dead, 1, 4, cut=True, with_entry=False)
+    add_marker(bench, dead, 1)
+    await bench.run()
+    dut._log.info("busy high in all %d cycles with a token or y0 word inside", bench.busy_cycles)
+    assert bench.busy_cycles > len(bench.expected_tokens) * 8, "tokens did not stay inside long enough"
 
 
 @cocotb.test()
