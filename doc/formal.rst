@@ -44,6 +44,10 @@ Proofs
      - ``tdm_search_pipe``, ``LEVELS`` 2, ``M_MAX`` 2
      - abc bmc3
      - bounded, depth 16
+   * - ``search_pipe_progress``
+     - ``tdm_search_pipe``, ``LEVELS`` 2, ``M_MAX`` 2
+     - abc bmc3
+     - bounded, depth 24
    * - ``search_pipe_reach``
      - ``tdm_search_pipe``, ``LEVELS`` 2, ``M_MAX`` 2
      - smtbmc, Yices
@@ -98,6 +102,15 @@ Every word or token is stamped on input by the harness, and the stamp is checked
    (two in each elastic buffer, 17 in a stage's context queue and its head, one in its output register).
    This bound is asserted too.
 
+   The progress proof holds ``tok_o.ready`` high, keeps ``abort`` low and ``ended`` unchanged, because a
+   job is marked ended only by an abort, and offers tokens only while every bank is loaded. It counts the
+   cycles in which a token is inside, no token leaves and no bank of any stage is free, and asserts that
+   the count stays below ``N = 8`` cycles (4 per stage). With no bank free, the bank of the oldest token
+   is loaded, because an older token of the same bank would have to be still inside, so the oldest token
+   can always move. The proof is limited to tokens that need no search
+   (erased, marker or no state), because a searched token needs more cycles than the depth reaches. A
+   bound of 6 cycles fails, so 8 is close to the real latency of two stages.
+
 Constraints and abstractions
 ----------------------------
 
@@ -107,9 +120,9 @@ The harnesses assume nothing else about the traffic, apart from these constraint
 * ``tdm_out`` gets jobs of 1 to 8 layers, each layer with any modulation. Its LLR bytes are zero and
   ``ctl.abort`` is low. The other ``ctl`` inputs are free.
 * In ``tdm_search_pipe``, the loader sets a bank valid only while ``bank_free`` shows it free, as the
-  real loader does. ``abort`` and ``ended`` are free. The token fields that steer the control are free:
-  layers, modulations, ``M``, the adaptive switch, the survivor count, the sequence number and the flags
-  ``erased``, ``no_state``, ``marker``, ``bank`` and ``last_of_prb``.
+  real loader does. ``abort`` and ``ended`` are free, except in the progress proof. The token fields
+  that steer the control are free: layers, modulations, ``M``, the adaptive switch, the survivor count,
+  the sequence number and the flags ``erased``, ``no_state``, ``marker``, ``bank`` and ``last_of_prb``.
 
 The data path of the search stages is abstracted, while every valid, ready, pointer, slot and queue is
 kept as written:
@@ -125,9 +138,9 @@ kept as written:
 Left out
 --------
 
-* Progress is not proven formally. A token that is searched by both stages takes longer than the depth
-  that the solver reaches within the time allowed, so a bounded proof of progress would be empty. The
-  property is asserted in simulation instead (``a_progress``, below).
+* Progress of searched tokens is not proven formally. A token that is searched by both stages takes
+  longer than the depth that the solver reaches within the time allowed, so a bounded proof would be
+  empty. The property is asserted in simulation instead (``a_progress``, below).
 * In ``search_pipe_order``, a token that is searched needs more than 16 cycles to cross both stages, so
   only tokens that pass without a search (erased, marker, no state, ended job or erased bank) leave
   within the depth. Every token that leaves is checked against every token ahead of it, searched or not,
@@ -167,9 +180,9 @@ pipeline checker is listed in ``rtl/checkers/tdm_search_pipe_checker.f`` and the
 
 ``tdm_search_order_sva`` keeps the sequence number, PRB and RE index of every token inside in a queue and
 compares each token that leaves with the head of that queue. ``a_progress`` counts the cycles in which a
-token is inside, ``tok_o.ready`` is high, no token leaves and no bank of any stage is free. With no bank
-free, the bank of the oldest token is loaded, because an older token of the same bank would have to be
-still inside. The count must stay below ``LEVELS * 64`` cycles (1,024 at full size). ``tdm_out_order_sva``
+token is inside, ``tok_o.ready`` is high, no token leaves and no bank of any stage is free, as the
+progress proof does. The count must stay below ``LEVELS * 64`` cycles (1,024 at full size), because
+tokens that are searched are included. ``tdm_out_order_sva``
 works out the beat count of each RE at the input, in the same way as the harness, and follows the beats
 and records of the oldest RE and job end.
 
@@ -191,7 +204,8 @@ to ``build/formal/tmp``, because ABC can hang when the temporary folder has a lo
 Results
 -------
 
-These times were measured with ``make formal JOBS=8`` on a shared machine with 8 cores.
+These times were measured with ``make formal JOBS=8`` on a shared machine with 8 cores, while other
+jobs kept it about four times oversubscribed. The whole run took about four minutes.
 
 .. list-table::
    :header-rows: 1
@@ -204,7 +218,7 @@ These times were measured with ``make formal JOBS=8`` on a shared machine with 8
    * - ``elastic``
      - unbounded
      - pass
-     - 3 s
+     - 4 s
    * - ``fifo_depth1``
      - unbounded
      - pass
@@ -212,36 +226,39 @@ These times were measured with ``make formal JOBS=8`` on a shared machine with 8
    * - ``fifo_depth3``
      - unbounded
      - pass
-     - 16 s
+     - 21 s
    * - ``fifo_depth3_registered``
      - unbounded
      - pass
-     - 17 s
+     - 23 s
    * - ``fifo_depth4``
      - unbounded
      - pass
-     - 20 s
+     - 25 s
    * - ``fifo_depth4_registered``
      - unbounded
      - pass
-     - 24 s
+     - 28 s
    * - ``out``
      - bounded, depth 12
      - pass
-     - 56 s
+     - 192 s
    * - ``out_reach``
      - cover, depth 12
      - pass
-     - 8 s
+     - 9 s
    * - ``search_pipe_order``
      - bounded, depth 16
      - pass
-     - 103 s
+     - 154 s
+   * - ``search_pipe_progress``
+     - bounded, depth 24
+     - pass
+     - 240 s
    * - ``search_pipe_reach``
      - cover, depth 16
      - pass
-     - 97 s
+     - 151 s
 
-The whole run took under two minutes. Each harness was also run against a copy of its unit with one
-fault (a read pointer or beat counter that steps by two, a spare entry that never fills), and each
-proof failed with a counterexample.
+Each harness was also run against a copy of its unit with one fault (a read pointer or beat counter
+that steps by two, a spare entry that never fills), and each proof failed.

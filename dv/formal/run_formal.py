@@ -37,6 +37,7 @@ PROOFS = [
     Proof("out", "tdm_out.sby", "bounded"),
     Proof("out_reach", "tdm_out.sby", "reach"),
     Proof("search_pipe_order", "tdm_search_pipe.sby", "order"),
+    Proof("search_pipe_progress", "tdm_search_pipe.sby", "progress"),
     Proof("search_pipe_reach", "tdm_search_pipe.sby", "reach"),
 ]
 

@@ -1,19 +1,25 @@
 [tasks]
 order
+progress
 reach
 
 [options]
 order: mode bmc
 order: depth 16
+progress: mode bmc
+progress: depth 24
 reach: mode cover
 reach: depth 16
 
 [engines]
 order: abc bmc3
+progress: abc bmc3
 reach: smtbmc yices
 
 [script]
-read_slang -f files.f --top tdm_search_pipe_formal -G LEVELS=2 -G M_MAX=2 -G PROGRESS=0
+order: read_slang -f files.f --top tdm_search_pipe_formal -G LEVELS=2 -G M_MAX=2 -G PROGRESS=0
+reach: read_slang -f files.f --top tdm_search_pipe_formal -G LEVELS=2 -G M_MAX=2 -G PROGRESS=0
+progress: read_slang -f files.f --top tdm_search_pipe_formal -G LEVELS=2 -G M_MAX=2 -G PROGRESS=1 -G STAGE_PATIENCE=4
 prep -top tdm_search_pipe_formal
 flatten
 cutpoint w:*u_count.above

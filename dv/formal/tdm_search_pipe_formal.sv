@@ -174,16 +174,26 @@ module tdm_search_pipe_formal
     end
   end
 
-  // Progress with the output always ready and every bank loaded
+  // Progress with the output always ready, every bank loaded, and tokens that need no search
   if (PROGRESS) begin : g_progress
     logic [WAIT_W-1:0] waited;
     logic waiting;
+    logic [JOB_QUEUE_DEPTH-1:0] past_ended;
+
+    // Jobs end only with an abort, which is held low here
+    always_ff @(posedge clk) begin
+      past_ended <= ended;
+    end
 
     always_comb begin
       assume (out_ready);
       assume (!abort);
+      if (started) begin
+        assume (ended == past_ended);
+      end
       if (in_valid) begin
         assume (bank_free == '0);
+        assume (erased || marker || no_state);
       end
     end
 
