@@ -98,7 +98,8 @@ Every word or token is stamped on input by the harness, and the stamp is checked
    One token, chosen freely by the solver, is marked in bit 0 of ``re_idx``, and the harness counts the
    tokens ahead of it. Every token that leaves was inside, the marked token leaves exactly when the count
    ahead of it has run out, and no other token leaves then. Because the choice is free, this covers every
-   token: none is lost ahead of another, repeated or reordered. At most ``LEVELS * 20`` tokens are inside
+   token: none is lost ahead of another, repeated or reordered. A single mark bit is used instead of a
+   full input count, because it keeps the solver's work small and proves as much. At most ``LEVELS * 20`` tokens are inside
    (two in each elastic buffer, 17 in a stage's context queue and its head, one in its output register).
    This bound is asserted too.
 
@@ -123,6 +124,7 @@ The harnesses assume nothing else about the traffic, apart from these constraint
   real loader does. ``abort`` and ``ended`` are free, except in the progress proof. The token fields
   that steer the control are free: layers, modulations, ``M``, the adaptive switch, the survivor count,
   the sequence number and the flags ``erased``, ``no_state``, ``marker``, ``bank`` and ``last_of_prb``.
+  The watchdog limit is free in every cycle.
 
 The data path of the search stages is abstracted, while every valid, ready, pointer, slot and queue is
 kept as written:
