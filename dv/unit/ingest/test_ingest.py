@@ -969,3 +969,52 @@ async def test_abort_closed_job(dut, scenario):
         assert len(a_tokens) == 2 * RE_PER_PRB and not any(token["erased"] for token in a_tokens), \
             "closed job A changed by the abort"
     dut._log.info("%s: A and B closed once each, next job bit-exact", scenario)
+
+
+@cocotb.test()
+async def test_abort_dropped_range(dut):
+    """An erased range that waits unstarted behind another job's data is dropped and closed by a marker."""
+    env = await make_env(dut, 330)
+    env.re_ready_rate = 0.0
+    rng = random.Random(331)
+    job_x = env.new_job(0xD1, 10, 1)
+    job_a = env.new_job(0xD2, 20, 2)
+    job_b = env.new_job(0xD3, 30, 2)
+    live = env.new_job(0xD4, 40, 1)
+    jobs = (job_x, job_a, job_b)
+    for job in jobs:
+        env.push(job)
+    ch_beats = [beat for job in jobs for beat in job_beats(rng, job, CH_BEATS)]
+
+    # The RE stream skips A, so A becomes an erased range queued behind X's data
+    re_beats = job_beats(rng, job_x, PRB_BEATS_RE) + job_beats(rng, job_b, PRB_BEATS_RE)
+    cocotb.start_soon(env.send(env.ch_src, ch_beats))
+    cocotb.start_soon(env.send(env.re_src, re_beats))
+
+    # Hold the output until the RE stream is inside B
+    for _ in range(20000):
+        await RisingEdge(dut.clk)
+        if len(env.started) == 3 and env.cycle > 3000:
+            break
+    assert len(env.started) == 3, "channel stream did not start all three jobs"
+    assert not env.tokens, "a token left while the output was held"
+    env.abort_now = True
+    await ClockCycles(dut.clk, 2)
+    dut._log.info("abort with ended jobs %s and the output held", sorted(env.ended))
+    assert {job.seq for job in jobs} <= env.ended, "a started job was not ended by the abort"
+    env.re_ready_rate = 0.8
+
+    await finish_with_live_job(env, rng, live, len(env.tokens))
+    counts = closing_counts(env, jobs)
+    assert all(count == 1 for count in counts.values()), f"closing tokens per job: {counts}"
+    check_ended_job(tokens_of(env, job_x.seq), job_x, True)
+    x_tokens = tokens_of(env, job_x.seq)
+    assert len(x_tokens) == RE_PER_PRB, f"X left {len(x_tokens)} tokens, expected one whole PRB"
+
+    # The range never started, so A leaves as a single marker
+    check_ended_job(tokens_of(env, job_a.seq), job_a, False)
+    b_tokens = tokens_of(env, job_b.seq)
+    check_ended_job(b_tokens, job_b, any(not token["marker"] for token in b_tokens))
+    dut._log.info("X: %d tokens, A: marker only, B: %d tokens, next job bit-exact", len(x_tokens),
+                  len(b_tokens))
+
