@@ -229,7 +229,9 @@ class Env:
         transfers = self.transfers
         self.transfers = {}
         if "job" in transfers:
-            self.started.append(self.queue.pop(0))
+            job = self.queue.pop(0)
+            self.started.append(job)
+            self.closed.discard(job.seq)
         if "prb" in transfers:
             record = unpack(PRB_INFO_FIELDS, transfers["prb"])
             record.update(unpack(JOB_FIELDS, record.pop("job")))
@@ -971,6 +973,10 @@ async def test_abort_closed_job(dut, scenario):
     dut._log.info("%s: A and B closed once each, next job bit-exact", scenario)
 
 
+def tokens_of_tag(env, tag, start=0):
+    return [token for token in env.tokens[start:] if token["tag"] == tag]
+
+
 @cocotb.test()
 async def test_abort_dropped_range(dut):
     """An erased range that waits unstarted behind another job's data is dropped and closed by a marker."""
@@ -1018,3 +1024,61 @@ async def test_abort_dropped_range(dut):
     dut._log.info("X: %d tokens, A: marker only, B: %d tokens, next job bit-exact", len(x_tokens),
                   len(b_tokens))
 
+
+@cocotb.test()
+async def test_abort_seq_reused(dut):
+    """A job that reuses the sequence number of a job closed by a marker gets only its own marker."""
+    env = await make_env(dut, 340)
+    env.record_delay = 20
+    rng = random.Random(341)
+
+    # J starts on the channel stream only, and the jobs queued behind it are flushed
+    job_j = env.new_job(0xE0, 50, 1)
+    flushed = [env.new_job(0xE1 + index, 60 + index, 1) for index in range(15)]
+    for job in [job_j] + flushed:
+        env.push(job)
+    cocotb.start_soon(env.send(env.ch_src, job_beats(rng, job_j, CH_BEATS)))
+    for _ in range(20000):
+        await RisingEdge(dut.clk)
+        if env.started and env.records and env.ch_src.idle():
+            break
+    assert env.started == [job_j], "channel stream did not start J"
+    env.abort_now = True
+    env.queue = []
+    await ClockCycles(dut.clk, 2)
+    dut._log.info("abort with flush, ended jobs %s, %d jobs flushed", sorted(env.ended), len(flushed))
+
+    # Wait for J's record, which frees its sequence number
+    for _ in range(20000):
+        await RisingEdge(dut.clk)
+        if not env.ended:
+            break
+    j_tokens = tokens_of_tag(env, job_j.tag)
+    assert len(j_tokens) == 1 and j_tokens[0]["marker"] and j_tokens[0]["last_of_job"], \
+        f"J left {len(j_tokens)} tokens, expected one marker"
+
+    # K takes J's sequence number and starts on the channel stream only
+    job_k = env.new_job(0xEF, 70, 1)
+    assert job_k.seq == job_j.seq, "K does not reuse J's sequence number"
+    env.push(job_k)
+    cocotb.start_soon(env.send(env.ch_src, job_beats(rng, job_k, CH_BEATS)))
+    for _ in range(20000):
+        await RisingEdge(dut.clk)
+        if len(env.started) == 2 and len(env.records) >= 2 and env.ch_src.idle():
+            break
+    assert env.started[-1] is job_k, "channel stream did not start K"
+    start = len(env.tokens)
+    env.abort_now = True
+    await ClockCycles(dut.clk, 2)
+    dut._log.info("second abort with K started on the channel stream, ended jobs %s", sorted(env.ended))
+    assert job_k.seq in env.ended, "K not ended by the abort"
+
+    live = env.new_job(0xF0, 80, 1)
+    await finish_with_live_job(env, rng, live, start)
+    counts = closing_counts(env, [job_j, job_k])
+    assert counts == {job_j.tag: 1, job_k.tag: 1}, f"closing tokens per job: {counts}"
+    late = tokens_of_tag(env, job_j.tag, start)
+    assert not late, f"{len(late)} tokens of J after the second abort"
+    k_tokens = tokens_of_tag(env, job_k.tag)
+    assert len(k_tokens) == 1 and k_tokens[0]["marker"], f"K left {len(k_tokens)} tokens, expected one marker"
+    dut._log.info("J and K share sequence number %d and got one marker each", job_j.seq)
