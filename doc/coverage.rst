@@ -1,0 +1,229 @@
+Coverage
+========
+
+Line and branch coverage is measured with Verilator, because the simulator counts none. Every
+registered simulator test is built again as a Verilator model with line, branch and user coverage and
+with assertions on, the bound checkers included. Each test runs on its model with the seed, the test
+filter and the time-out of its ``tests.toml`` entry. The data of every passing test is then merged with
+``verilator_coverage``, and the runner sums the figures of the RTL per unit.
+
+Running it
+----------
+
+You run the whole set from the repository root:
+
+.. code-block:: sh
+
+   make coverage                      # every registered simulator test
+   make coverage TESTS='qr,ingest_*'  # a subset, with the patterns of make test
+   make coverage JOBS=4               # fewer parallel compiles and simulations
+
+The runner is ``dv/coverage.py``. It reads the same ``tests.toml`` files as ``make test``. Tests that
+share a top, a file list, parameters and defines share one model, so the top-level tests are
+compiled once. The models are compiled through one make job server, so that ``JOBS`` bounds the
+compiles of all models together. Each test starts as soon as its model is built, the longest first.
+
+A test passes under the same rules as in ``make test``. A missing results file, an exit status other
+than 0 (a failed assertion in a bound checker stops the model), a crash or a time-out is a failure. A
+test listed under "Failing tests" in the known-issues document is reported as an expected failure. Only
+passing tests add their data to the merge.
+
+The target fails when any of the following holds:
+
+* the lines or the branches of the RTL, summed over every unit, are below 90%;
+* a cover point of the bound cover checkers was never hit;
+* a model does not build, or a test fails that is not a known failure.
+
+A unit below 90% is marked in the report, but only the sum decides.
+
+Results are written to ``build/coverage``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Path
+     - Contents
+   * - ``report.txt``
+     - the figures per unit, every line and branch not covered, the cover points with their counts,
+       the exclusions and the failed tests
+   * - ``merged.dat``
+     - the merged Verilator coverage data
+   * - ``merged.info``
+     - the same in lcov format, for lcov or an editor
+   * - ``annotated/``
+     - every source file with its counts, uncovered points marked with ``%``
+   * - ``models/<top>-<hash>/``
+     - the model build and its ``build.log``
+   * - ``tests/<name>/``
+     - ``sim.log``, ``results.xml`` and ``coverage.dat`` of each test
+
+What is counted
+---------------
+
+The models are built with ``--coverage-line`` and ``--coverage-user``. A line counts when a statement
+block that holds it ran. A branch is one arm of an ``if``, a ``case`` item or one side of a ``?:``. Only
+files below ``rtl/`` count, less the checkers in ``rtl/checkers``. The testbench tops in ``dv/`` do not
+count. Lines in functions of the package count where a unit calls them. A unit is the folder of its
+file: ``common`` holds the primitives, ``pkg`` the package and ``top`` the top level.
+
+The counts of one line are added over every instance and every model, so a line of ``tdm_fifo`` is
+covered when any instance in any test ran it. Code in a generate branch that no model elaborates has no
+coverage point and is not counted.
+
+The top model is about 110 MB of C++, because every stage of the search pipeline is unrolled. Its
+evaluation code is compiled with ``-O1``, which takes about half the time of Verilator's default. Its
+set-up code runs once and is compiled with ``-O0``, because the coverage set-up is one function of about
+20,000 lines that GCC takes over 15 minutes to optimize.
+
+Exclusions
+----------
+
+Exclusions are listed in ``dv/coverage/exclusions.toml``. Each entry names a file and a reason. A
+``match`` text must appear on exactly one line of the file and excludes that line, or with a ``through``
+text the lines from there to the first line that holds it. An entry with neither excludes the whole file.
+The runner turns the entries into a Verilator control file that is read ahead of the sources, so an
+excluded line has no coverage point at all. It stops when a ``match`` text is on no line or on more than
+one, so that an exclusion cannot drift onto another line when the file is edited. Exclude only code that
+cannot be reached by design, never a saturation or error branch that a test could reach.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Excluded
+     - Reason
+   * - ``rtl/common/tdm_fakeram_models.sv``
+     - simulation models of the RAM macros, which the layout replaces with the macros themselves
+   * - ``block_of`` and ``distance_of`` in ``rtl/search/tdm_search_sort8.sv``
+     - constant functions of the network shape, called only in ``localparam`` expressions, so they run
+       at elaboration only
+
+Cover points
+------------
+
+The cover points of the top-level test plan are cover properties in three checkers, which
+``rtl/tdm_sim.f`` binds into the top-level build: ``tdm_cover_ctl`` in ``tdm_ctl``, ``tdm_cover_top`` in
+``tdm_top`` and ``tdm_cover_search`` in every ``tdm_search_count``. They run in the simulator too. Verilator adds the counts of a cover property in a
+generate loop into one point, so the 32 points of layer count against modulation are written out one
+by one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Test plan item
+     - Cover points
+   * - 1 to 8 layers x 4 modulations
+     - ``c_layers_<1..8>_mod_<0..3>``: a job starts with that layer count and every used layer at that
+       modulation (0 is QPSK, 3 is 256QAM)
+   * - input gaps, output backpressure
+     - ``c_ch_gap``, ``c_re_gap`` (``tvalid`` low inside a PRB), ``c_out_backpressure``
+   * - 1 to 4 output beats per RE
+     - ``c_re_beats_<1..4>``
+   * - sorted order differs from layer order
+     - ``c_sorted_order``: the permutation from tdm_qr moves a used layer
+   * - LLL swaps, swap caps, adaptive child counts
+     - ``c_lll_swap``, ``c_swap_cap_<0,1,3,255>``, ``c_adaptive``, ``c_adaptive_fewer_children`` and
+       ``c_adaptive_one_child`` (the threshold test cuts the children of the best survivor, down to one)
+   * - M = 1, 4 and 8
+     - ``c_m_1``, ``c_m_4``, ``c_m_8``
+   * - channel stream in a later job than the RE stream
+     - ``c_ch_ahead``
+   * - ``QUEUE_FULL``, ``RING_FULL``, rejection codes 3 to 9 and 11
+     - ``c_reject_<reason>``
+   * - reset during output, during input
+     - ``c_reset_in_output``, ``c_reset_in_input``
+   * - ``RANK_DEF``, ``capped``, ``WATCHDOG``, ``TIGHTENED``, framing and parity events
+     - ``c_event_<class>`` on the event lines of every unit, and ``c_prb_rank_def``, ``c_prb_capped``,
+       ``c_re_watchdog``, ``c_re_tightened`` on the output ``tuser`` bits
+   * - ``c_eff``
+     - ``c_c_eff_reduced``: a token reaches tdm_llr with ``c_eff`` below the job's C
+   * - erased PRB, erased RE, recomputed PRB, recomputed and erased PRB
+     - ``c_prb_erased``, ``c_re_erased``, ``c_prb_recomputed``, ``c_prb_recomputed_erased``
+   * - erased REs with the aborted flag, cut PRB
+     - ``c_re_aborted``, ``c_prb_cut``
+   * - flush record with zero counts, queued job run after an abort
+     - ``c_record_flushed``, ``c_record_aborted``, ``c_abort``, ``c_abort_flush``,
+       ``c_job_after_abort``, ``c_job_after_flush``
+
+Three items of the plan are not cover points. Saturation in every stage is measured by the branches
+of the saturating functions and clamps of each unit (``clamp`` in tdm_qr, ``sat_*`` in tdm_lll, the
+clip and rounding stages of tdm_llr), which the line and branch report lists. The recovery figures are
+cycle counts that the tests log and check against the limit themselves. A marker-only job and a
+flushed record ahead of a running one are orders of events that the scoreboard of the test checks.
+The flushed record itself is ``c_record_flushed``.
+
+Results
+-------
+
+The figures below were measured by ``make coverage`` over all 62 registered simulator tests (37 of
+them top-level). Every test passed under Verilator and added its data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - common
+     - 176 of 177 (99.4%)
+     - 196 of 198 (99.0%)
+   * - ctl
+     - 442 of 444 (99.5%)
+     - 520 of 522 (99.6%)
+   * - ingest
+     - 616 of 625 (98.6%)
+     - 703 of 712 (98.7%)
+   * - lll
+     - 502 of 519 (96.7%)
+     - 570 of 592 (96.3%)
+   * - llr
+     - 438 of 441 (99.3%)
+     - 553 of 558 (99.1%)
+   * - out
+     - 152 of 152 (100%)
+     - 180 of 180 (100%)
+   * - pkg
+     - 6 of 18 (33.3%)
+     - none
+   * - qr
+     - 479 of 492 (97.4%)
+     - 569 of 588 (96.8%)
+   * - search
+     - 904 of 924 (97.8%)
+     - 1,077 of 1,116 (96.5%)
+   * - state_buf
+     - 38 of 38 (100%)
+     - 49 of 49 (100%)
+   * - all RTL
+     - 3,753 of 3,830 (98.0%)
+     - 4,417 of 4,515 (97.8%)
+
+Every cover point was hit except ``c_swap_cap_3``. The random jobs of ``top_lll_random`` draw no swap
+cap of 3 with their seed, so the target fails on this point until a test sets that cap.
+
+Most of the lines left are saturation branches that no test reaches: the ``clamp`` functions of
+tdm_qr, tdm_qr_column and tdm_qr_load, ``sat_work``, ``sat_mu`` and ``sat_g`` in tdm_lll_core, the
+saturation of the centre, rotation, expansion and child symbol in the search, and the error clip in
+tdm_llr_metric. ``top_full_scale`` does not drive any of them. The rest are a few abort and error
+cases in the search loader and the ingest buffers. ``report.txt`` lists each line.
+
+The 12 lines of the package are the case items of ``mod_scale``, ``mod_scale_sq`` and
+``mod_half_bits``. Verilator records no count for them, although tdm_qr, tdm_search, tdm_llr and
+tdm_out call them for every modulation, which the ``c_layers`` cover points show. They are not
+excluded, because the code is reachable, and they cost the sum 0.3%.
+
+On a machine shared with other jobs, at a load of about 25 on 8 cores, a full run took 22 minutes. The
+top model took 10 to 17 minutes of that to compile, and the full-size search pipeline model 8 to 14.
+The top-level tests take 30 to 190 s each under Verilator, ``top_fixed_7_8`` the longest. A run on an
+idle machine will be shorter, because the compiles make up most of the time.
+
+Not run
+-------
+
+* The model's own pytest tests (``model``) and ``bank_tag``, which runs the simulator on a small
+  testbench to show that the bank tag assertions fire, touch no RTL coverage and are skipped.
+* The throughput run, which takes about 15 minutes of simulation and runs outside CI.
+* Toggle, expression and FSM coverage, which the target does not ask for.
