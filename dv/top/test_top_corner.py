@@ -76,7 +76,7 @@ async def test_swap_cap(dut):
     env = await setup(dut, 73)
     rng = random.Random(73)
     capped = 0
-    for index, cap in enumerate((0, 1, 2)):
+    for index, cap in enumerate((0, 1, 2, 3)):
         job = random_job(rng, layers=8, mods=(2,) * 8, prb_count=2, tag=90 + index, lll_en=1,
                          adaptive_en=1, swap_cap=cap, delta=99)
         stim = make_stimulus(job, 7300 + index, ebn0_db=23.0)
