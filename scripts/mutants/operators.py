@@ -65,6 +65,13 @@ def split_code(text):
     return (text, "") if index < 0 else (text[:index], text[index:])
 
 
+def in_width_cast(code, position):
+    """True when the operator sits in the width of a cast such as (W + 1)'(x)."""
+    close = code.find(")", position)
+    opening = code.find("(", position)
+    return close >= 0 and (opening < 0 or close < opening) and code[close + 1: close + 2] == "'"
+
+
 def mutate(text, rng):
     code, comment = split_code(text)
     order = list(OPERATORS)
@@ -74,6 +81,8 @@ def mutate(text, rng):
         assign = re.search(r"<=|(?<![=!<>])=(?!=)", code)
         start = assign.end() if assign else 0
         match = re.compile(pattern).search(code, start)
+        if match and in_width_cast(code, match.end()):
+            match = None
         if match:
             new = code[: match.start()] + replacement + code[match.end():]
             return name, new + comment

@@ -12,6 +12,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 WAIVERS = ROOT / "dv/mutants/waivers.tsv"
+PROOFS = ROOT / "dv/mutants/proofs/proofs.tsv"
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed")
 
 
@@ -34,6 +35,24 @@ def load_waivers():
                 identifier, reason = line.split("\t", 1)
                 waivers[identifier] = reason
     return waivers
+
+
+def load_proofs():
+    proofs = {}
+    if PROOFS.exists():
+        for line in PROOFS.read_text().splitlines():
+            if line and not line.startswith("#"):
+                identifier, path = line.split("\t", 1)
+                proofs[identifier] = path
+    return proofs
+
+
+def prove(identifier, path, build, timeout):
+    """Run the row's equivalence proof, which passes only with exit 0 and PASS."""
+    log = build / f"{identifier}.proof.log"
+    command = ["eqy", "-f", "-d", str(build / f"proof_{identifier}"), path]
+    code = run(command, ROOT, log, timeout)
+    return code == 0 and "PASS" in log.read_text(), log
 
 
 def copy_tree(destination):
@@ -130,27 +149,34 @@ def main():
         rows = [row for row in rows if row["id"] in arguments.ids.split()]
     skipped = [row for row in load_rows() if row["unit"] not in units]
     waivers = load_waivers()
+    proofs = load_proofs()
+    if len(waivers) > 2:
+        print(f"mutants: {len(waivers)} waivers, at most 2 are allowed")
+        return 1
     build = ROOT / arguments.build
     build.mkdir(parents=True, exist_ok=True)
     print(f"mutants: {len(rows)} rows of units {' '.join(sorted(units)) or 'none'}, "
-          f"{len(skipped)} rows of units whose tests are not in CI yet")
+          f"{len(skipped)} rows of other units left out")
 
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         futures = [pool.submit(run_row, row, build, arguments.timeout) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, result, log = future.result()
+            if result == "survived" and row["id"] in proofs:
+                proved, log = prove(row["id"], proofs[row["id"]], build, arguments.timeout)
+                result = "proved equivalent" if proved else "survived, proof failed"
             waived = row["id"] in waivers
             line = f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: {result}"
             if result == "survived" and waived:
                 line += f" (waived: {waivers[row['id']]})"
-            elif not result.startswith("killed"):
+            elif not result.startswith(("killed", "proved")):
                 bad += 1
                 line += f", see {log.relative_to(ROOT)}"
             print(line, flush=True)
 
     killed = len(rows) - bad
-    print(f"mutants: {killed} killed or waived, {bad} not")
+    print(f"mutants: {killed} killed, proved or waived, {bad} not")
     return 1 if bad else 0
 
 
