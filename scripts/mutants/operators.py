@@ -80,9 +80,9 @@ def mutate(text, rng):
         # Skip the nonblocking assignment and compare operators inside it
         assign = re.search(r"<=|(?<![=!<>])=(?!=)", code)
         start = assign.end() if assign else 0
-        match = re.compile(pattern).search(code, start)
-        if match and in_width_cast(code, match.end()):
-            match = None
+        matches = [found for found in re.compile(pattern).finditer(code, start)
+                   if not in_width_cast(code, found.end())]
+        match = matches[0] if matches else None
         if match:
             new = code[: match.start()] + replacement + code[match.end():]
             return name, new + comment
