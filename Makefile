@@ -7,7 +7,7 @@ UNIT_TOPS := $(addprefix tdm_,$(UNITS)) tdm_top
 PRIMITIVE_TOPS := tdm_fifo tdm_elastic tdm_ram_sp
 
 # Set to 1 once every unit exists, so that a missing unit fails lint and elab
-REQUIRE_ALL ?= 0
+REQUIRE_ALL ?= 1
 
 JOBS ?= $(shell nproc)
 TESTS ?= *
@@ -54,12 +54,13 @@ all: ci
 # Units whose share of the mutant table runs in CI
 MUTANT_UNITS ?= ctl ingest qr lll state_buf search search_pipe llr out
 
-# Lint, elab and test, all three run even when one fails
+# Every unit runs at the top level, so CI runs all six checks, each even when another fails
 ci:
 	@status=0; \
-	$(MAKE) --no-print-directory lint || status=1; \
-	$(MAKE) --no-print-directory elab || status=1; \
-	$(MAKE) --no-print-directory test || status=1; \
+	for check in lint elab test mutants formal coverage; do \
+	  echo "ci: make $$check"; \
+	  $(MAKE) --no-print-directory $$check || { echo "ci: make $$check failed"; status=1; }; \
+	done; \
 	exit $$status
 
 check-units:
