@@ -21,9 +21,30 @@ Targets
        latch, a combinational loop, an undriven or multiply driven net, or any warning fails.
    * - ``make test``
      - Runs every registered test in parallel with assertions on and prints a summary line.
+   * - ``make mutants``
+     - Applies every row of the mutant table (``dv/mutants/mutants.tsv``, deliberate test bugs) to a
+       copy of the tree and runs the row's tests. A row passes when a test fails on it, when its
+       equivalence proof in ``dv/mutants/proofs/`` passes, or when it is one of the two waived rows.
+   * - ``make mutants-draw``
+     - Draws further rows into the mutant table. Rows are only ever added.
+   * - ``make formal``
+     - Runs the formal proofs of ``dv/formal/`` (see the formal document).
+   * - ``make coverage``
+     - Runs every simulator test on Verilator and reports line, branch and cover point coverage (see
+       the coverage document).
    * - ``make ci``
-     - Runs lint, elab and test. All three run even when one fails, and the target fails if any did.
-       Continuous integration runs ``.ci/run``, which installs the Python packages and calls this target.
+     - Runs lint, elab, test, mutants, formal and coverage. Each runs even when another fails, and
+       the target fails if any did. Continuous integration runs ``.ci/run``, which installs the
+       Python packages and calls this target.
+   * - ``make synth``
+     - Synthesizes the design (see the implementation document). Not part of ``make ci``.
+   * - ``make throughput``
+     - Runs the throughput target job through ``tdm_top``. Not part of ``make ci``.
+   * - ``make accuracy``
+     - Measures the accuracy target with the model alone. Not part of ``make ci``.
+   * - ``make operating-point``
+     - Chooses the expansion constant and reports the stage load with the model. Not part of
+       ``make ci``.
    * - ``make test-list``
      - Lists the registered tests.
    * - ``make tools``
@@ -47,7 +68,7 @@ These variables change a run:
      - ``*``
      - comma-separated name patterns of the tests to run, for example ``make test TESTS='qr_*'``
    * - ``REQUIRE_ALL``
-     - ``0``
+     - ``1``
      - with ``1``, a unit or top that does not exist yet fails lint and elab instead of being skipped
 
 File lists
