@@ -93,8 +93,8 @@ and no case analysis.
 Results
 -------
 
-The figures below were measured by ``make synth`` on ``tdm_top`` at commit ``9ec09e1``, with every unit
-in place. The run took 72 minutes on a shared machine and peaked at 9.2 GB.
+The figures below were measured by ``make synth`` on ``tdm_top`` at commit ``effd637``. Synthesis took
+32 minutes on a shared machine and peaked at 9.6 GB.
 
 .. list-table::
    :header-rows: 1
@@ -106,112 +106,66 @@ in place. The run took 72 minutes on a shared machine and peaked at 9.2 GB.
      - Worst setup slack (ps)
      - Levels on the worst path
    * - ``tdm_ctl``
-     - 19,377
-     - 2,791.8
-     - -105.2
-     - 26
+     - 20,748
+     - 2,958.8
+     - -3.0
+     - 10
    * - ``tdm_ingest``
-     - 29,097
-     - 8,364.4
-     - -56.8
-     - 23
+     - 29,373
+     - 8,381.1
+     - -27.6
+     - 22
    * - ``tdm_qr``
-     - 215,022
-     - 31,274.1
-     - -407.3
-     - 34
+     - 220,447
+     - 31,658.7
+     - -422.4
+     - 35
    * - ``tdm_lll``
-     - 291,916
-     - 40,727.0
-     - -295.0
-     - 29
+     - 291,944
+     - 40,469.5
+     - -298.7
+     - 32
    * - ``tdm_state_buf``
-     - 250
-     - 3,390.6
-     - 571.9
-     - 18
+     - 254
+     - 3,391.3
+     - 502.6
+     - 17
    * - ``tdm_search``
-     - 1,858,013
-     - 472,004.4
-     - -459.2
-     - 29
-   * - ``tdm_llr``
-     - 366,566
-     - 51,262.8
-     - -229.0
-     - 27
-   * - ``tdm_out``
-     - 7,332
-     - 1,143.6
-     - -69.5
+     - 1,864,265
+     - 472,155.5
+     - -318.1
      - 28
+   * - ``tdm_llr``
+     - 369,808
+     - 51,484.5
+     - -327.9
+     - 32
+   * - ``tdm_out``
+     - 7,174
+     - 1,122.1
+     - 6.2
+     - 24
    * - ``tdm_top``
-     - 2,787,601
-     - 610,961.8
-     - -459.2
-     - 29
+     - 2,804,060
+     - 611,627.6
+     - -422.4
+     - 35
 
-The whole design has 555,430 registers and a total negative slack of -2,779,414 ps. The area includes
-141 macros with 203,633 um2: 127 ``fakeram7_64x256`` and 10 ``fakeram7_256x32`` in ``tdm_search``, one
+The whole design has 555,536 registers and a total negative slack of -2,622,074 ps. The area includes 140
+macros with 203,289 um2: 127 ``fakeram7_64x256`` and 9 ``fakeram7_256x32`` in ``tdm_search``, one
 ``fakeram7_256x256`` and two ``fakeram_256x64`` in ``tdm_ingest``, and one ``fakeram7_2048x39`` in
-``tdm_state_buf``. By the layout estimate of synthesis the clock is missed by 46.6 ps, in the rotation of
+``tdm_state_buf``. By the layout estimate of synthesis the clock is missed by 28.6 ps, in the rotation of
 the search front end (see below). The synthesis lint found no latch, no combinational loop and no undriven
-or multiply driven net, and the netlist holds no latch cell. 7,985 nets are over the slew limit before
+or multiply driven net, and the netlist holds no latch cell. 8,660 nets are over the slew limit before
 buffering.
 
 The clock of 600 MHz is missed. The worst paths are listed in the next section, and each is to be fixed in
 the RTL of its unit.
 
-A second run, on each unit alone through its testbench top at commit ``d5fe31c``, gave the figures
-below. Paths from the ports of a unit run start at the input delay of the constraints (333 ps), which is
-more than a neighbouring register needs, so port paths there are a bound and not a measurement. The
-figures of the two runs differ by a few tens of picoseconds even where the RTL did not change, because
-synthesis sizes cells against its own estimate.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 20 20 20 20
-
-   * - Unit
-     - Cells
-     - Area (um2)
-     - Worst setup slack (ps)
-     - By the layout estimate (ps)
-   * - ``tdm_ctl``
-     - 22,457
-     - 3,167.5
-     - -46.3
-     - 1.4
-   * - ``tdm_ingest``
-     - 29,272
-     - 8,307.1
-     - -145.4 (port path)
-     - -19.1
-   * - ``tdm_qr``
-     - 222,834
-     - 31,879.8
-     - -214.8 (port path)
-     - -2.6
-   * - ``tdm_lll``
-     - 306,728
-     - 42,415.4
-     - -338.9
-     - -10.2
-   * - ``tdm_state_buf``
-     - 241
-     - 3,389.5
-     - 684.3
-     - 474.4
-   * - ``tdm_llr``
-     - 366,305
-     - 51,727.4
-     - -309.3 (port path)
-     - 9.2
-   * - ``tdm_out``
-     - 7,308
-     - 1,120.4
-     - -42.5
-     - 14.9
+An earlier run of ``make synth``, at commit ``9ec09e1``, gave 2,787,601 cells, 610,961.8 um2, a worst setup
+slack of -459.2 ps (in ``tdm_search``) and a miss of 46.6 ps by the layout estimate. The figures of two runs
+differ by a few tens of picoseconds even where the RTL did not change, because synthesis sizes cells
+against its own estimate.
 
 Reading the figures
 ~~~~~~~~~~~~~~~~~~~
@@ -219,18 +173,16 @@ Reading the figures
 The worst setup slack is that of static timing on the synthesized netlist, with an ideal clock and wire
 loads estimated from fan-out, before any repair. High fan-out nets are not yet buffered, so this figure is
 pessimistic where such a net lies on the path. Synthesis also times the design by its own estimate of the
-layout (wires, clock tree and port buffers), which is given beside the total. Synthesis sizes cells only
-until that estimate meets the clock and trades the rest for area, so a slack close to zero there is
-expected. Hold is not timed before the layout.
+layout (wires, clock tree and port buffers), which ``syn/report.py`` prints beside the total. Synthesis
+sizes cells only until that estimate meets the clock and trades the rest for area, so a slack close to zero
+there is expected. Hold is not timed before the layout.
 
 Failing paths
 -------------
 
-The 2,000 worst endpoints of the run on ``tdm_top`` reach down to about -190 ps, and many more endpoints
-fail by less. The table lists them grouped by start and end register, the worst group first within each
-unit, and adds the worst groups of the second run. The slack is that of the run on ``tdm_top`` unless a
-run is named. The paths are fixed in the RTL by their units, and the clock
-is never relaxed for them.
+The 2,000 worst endpoints reach down to about -170 ps, and many more endpoints fail by less. The table
+groups them by start and end register, the worst group first within each unit. The paths are fixed in the
+RTL by their units, and the clock is never relaxed for them.
 
 .. list-table::
    :header-rows: 1
@@ -242,150 +194,133 @@ is never relaxed for them.
      - Slack (ps)
      - What the path does
    * - ``tdm_search``
-     - ``u_pipe`` stage buffer ``out_data`` (path metric)
-     - ``u_count.lhs``
-     - -459.2
-     - The threshold test multiplies the path metric by the layer count straight from the stage's input buffer, and the metric bit fans out to 79 loads first. Register the operands inside ``tdm_search_count``.
-   * - ``tdm_search``
-     - ``u_centre.rcp``
-     - ``u_centre.shifted``
-     - -348.1
-     - The shift amount (19 plus the exponent, clamped both ways) is computed and applied as a barrel shift in one cycle. Register the amount one stage earlier.
-   * - ``tdm_search``
      - ``u_fe.issue_group``, ``u_fe.issue_bank``
      - ``u_fe.u_rotate.prod_1``
-     - -342.2
-     - The coefficient is selected from the banks by bank and row group and multiplied in the same cycle (551 endpoints). Register the selected coefficient.
+     - -318.1
+     - The coefficient is selected from the banks by bank and row group and multiplied in the same cycle (554 endpoints, 28 levels). Register the selected coefficient.
    * - ``tdm_search``
-     - ``u_expand.diag_1``, ``u_expand.symbol``
+     - ``u_pipe`` stage buffer ``out_data`` (path metric)
+     - ``u_count.lhs``, ``u_count.rhs``
+     - -281.8
+     - The threshold test multiplies the path metric straight from the stage's input buffer, whose bits have a high fan-out. Register the operands inside ``tdm_search_count``.
+   * - ``tdm_search``
+     - ``u_expand.symbol``, ``u_expand.diag_1``
      - ``u_expand.rx``
-     - -308.9
-     - Diagonal times child symbol, with the symbol register driving 34 loads.
+     - -276.8
+     - Diagonal times child symbol in one stage.
    * - ``tdm_search``
-     - ``u_centre.sym_q``
+     - ``u_centre.sym_q``, ``u_centre.row_q``
      - ``u_centre.tree``
-     - -253.6
+     - -259.0
      - First level of the interference tree, a product and a sum in one cycle.
    * - ``tdm_search``
-     - ``u_select.u_sort.data``
-     - ``u_select.u_sort.data``
-     - -218.8
-     - One compare-and-select level of the sort network.
+     - ``u_centre.rcp``
+     - ``u_centre.product``, ``u_centre.shifted``
+     - -229.4
+     - The product with the reciprocal mantissa, and the barrel shift whose amount (19 plus the exponent, clamped both ways) is computed in the same cycle. The shift was the worst path of the earlier run (-348.1 ps).
    * - ``tdm_search``
-     - ``u_fe.u_rotate.cprod_2``
-     - ``u_fe.u_rotate.sum_3``
-     - -46.6 (estimate)
-     - The one path that misses by the layout estimate: an add of two complex products at full width.
+     - ``u_expand.residual``
+     - ``u_expand.square``
+     - -177.1
+     - Square of the residual.
+   * - ``tdm_search``
+     - ``u_fe.u_rotate.sum_3``, ``cprod_2``
+     - ``u_fe.u_rotate.sum_4``, ``sum_3``
+     - -28.6 (estimate)
+     - The only paths that miss by the layout estimate: full-width adds of the rotation tree.
    * - ``tdm_qr``
      - ``unit``
      - ``u_column.dot_product``
-     - -407.3
-     - An 18x18 product whose ``unit`` operand drives 53 loads (196 endpoints). Duplicate the operand register or give the product a second stage.
-   * - ``tdm_qr``
-     - ``u_column.column``
-     - ``u_column.dot_product``
-     - -269.4
-     - The same products, from the column operand.
-   * - ``tdm_qr``
-     - ``root_mant``
-     - ``unit_product``
-     - -248.8
-     - Scaling by the reciprocal square root in one multiply stage.
+     - -422.4
+     - An 18x18 product whose ``unit`` operand reaches 70 loads through one inverter (267 endpoints, 35 levels). Copy the operand register per group of multipliers, or split the product over two stages.
    * - ``tdm_qr``
      - ``u_column.r_reg``
      - ``u_column.update_product``
-     - -205.5
-     - Update product of the Gram-Schmidt step.
+     - -263.5
+     - Update product of the Gram-Schmidt step (175 endpoints).
    * - ``tdm_qr``
-     - ``chan_rdata`` (port)
+     - ``u_column.column``
+     - ``u_column.dot_product``
+     - -243.5
+     - The dot products again, from the column operand.
+   * - ``tdm_qr``
+     - ``u_noise.index``
+     - ``u_noise.sig_scaled``
+     - -191.0
+     - An operand selected by index and multiplied in the same cycle.
+   * - ``tdm_qr``
+     - ``u_load.factor``
      - ``u_load.scale_product``
-     - -214.8 (second run)
-     - A channel word read from the buffer goes into a multiply in the same cycle. Register the read data first.
+     - -171.6
+     - Column scaling product.
    * - ``tdm_lll``
-     - ``u_core.ga_re``, ``ga_im``, ``gc``
-     - ``u_core.rp``
-     - -295.0
-     - Givens rotation products with an operand select in front (about 400 endpoints).
-   * - ``tdm_lll``
-     - ``u_core.col_t_im``, ``col_t_re``
-     - ``u_core.tp_ri``, ``tp_ii``, ``tp_rr``
-     - -273.3
-     - Products of the ``T`` update. In the second run this is the worst path of the unit (-338.9 ps).
+     - ``u_core.sr_shift``
+     - ``u_core.state``
+     - -298.7
+     - The size-reduction coefficient is shifted by a variable amount, rounded and saturated, and the result decides the next state, all in one cycle (32 levels). Register the coefficient before the state decision.
    * - ``tdm_lll``
      - ``u_core.row_ti_re``, ``row_ti_im``
-     - ``u_core.ip_*``
-     - -261.1
+     - ``u_core.ip_rr``, ``ip_ri``, ``ip_ir``, ``ip_ii``
+     - -275.3
      - Products of the ``T^-1`` update.
    * - ``tdm_lll``
-     - ``u_core.col_idx``
-     - ``u_core.ti_re``, ``ti_im``, ``t_re``, ``t_im``, ``ms_re``
-     - -234.9
-     - A column read by index, a subtraction and the write back by the same index in one cycle.
+     - ``u_core.col_t_re``, ``col_t_im``
+     - ``u_core.tp_rr``, ``tp_ri``, ``tp_ir``, ``tp_ii``
+     - -264.0
+     - Products of the ``T`` update.
    * - ``tdm_lll``
-     - ``u_core.delta_q``
-     - ``u_core.rhs``
-     - -223.8
-     - Right side of the Lovasz test, a wide product.
+     - ``u_core.gc``, ``ga_re``, ``rot_y_re``
+     - ``u_core.rp``
+     - -254.4
+     - Givens rotation products with an operand select in front (about 230 endpoints).
+   * - ``tdm_lll``
+     - ``u_core.col_idx``
+     - ``u_core.t_re``, ``t_im``, ``ti_re``, ``ti_im``, ``w_re``, ``ms_re``
+     - -245.8
+     - A column read by index, a subtraction and the write back by the same index in one cycle (about 340 endpoints).
    * - ``tdm_lll``
      - ``u_core.rot_mant``
-     - ``u_core.pc``, ``pn``, ``pa_re``
-     - -212.1
+     - ``u_core.pn``, ``pa_re``, ``pa_im``
+     - -233.1
      - Rotation coefficient products.
    * - ``tdm_lll``
-     - ``u_core.u_rsqrt`` step ``y``
-     - ``u_core.u_rsqrt`` step ``next_y``
-     - -201.7
-     - One Newton step of the reciprocal square root. The primitive is shared with ``tdm_qr``.
-   * - ``tdm_llr``
-     - ``u_soft.diff_1``
-     - ``u_soft.low_2``, ``high_2``
-     - -229.0
-     - Partial products of the LLR distance and the gain mantissa.
-   * - ``tdm_llr``
-     - ``u_metric.uc_3``
-     - ``u_metric.ru_4``
-     - -211.3
-     - Product of the exact metric.
-   * - ``tdm_llr``
-     - ``u_metric.e_6``
-     - ``u_metric.sq_7``
-     - -193.8
-     - Square of the metric error.
+     - ``u_core.mu_im``
+     - ``u_core.mp_ii``, ``mp_ir``
+     - -224.1
+     - Size-reduction products.
+   * - ``tdm_lll``
+     - ``u_core.u_rsqrt`` step ``norm``
+     - ``u_core.u_rsqrt`` step ``weighted``
+     - -177.7
+     - One step of the reciprocal square root. The primitive is shared with ``tdm_qr``.
    * - ``tdm_llr``
      - ``issue_phase``
      - ``u_metric.tv_1``
-     - -227.5 (second run)
-     - The symbols selected by phase are multiplied by ``T`` from the bank and the two products are summed, all in one cycle (854 endpoints).
+     - -327.9
+     - The symbols are selected by phase, multiplied by ``T`` from the bank, and the two products are summed, all in one cycle (98 endpoints, 32 levels).
    * - ``tdm_llr``
-     - ``list_data`` (port)
-     - ``meta_ring``
-     - -309.3 (second run)
-     - The layer layout of the RE (offsets and bit counts through the layer permutation) is computed from the incoming token and written into the ring in the cycle it arrives.
-   * - ``tdm_ctl``
-     - ``u_log.held_hit``
-     - ``u_log.entry``
-     - -105.2
-     - The error log ranks every reporting source with a running count and then compares each rank with every entry offset, all in one cycle (26 levels).
-   * - ``tdm_ctl``
-     - ``s_axil_araddr`` (port)
-     - ``u_axil.r_data``
-     - -41.5 (second run)
-     - Register read decode straight from the address port.
+     - ``u_metric.e_6``
+     - ``u_metric.sq_7``
+     - -205.1
+     - Square of the metric error.
+   * - ``tdm_llr``
+     - ``u_soft.held_phase``, ``u_soft.diff_1``
+     - ``u_soft.diff_1``, ``u_soft.low_2``
+     - -192.4
+     - The counter-hypothesis metric is selected by phase and subtracted, and the next stage forms partial products of the distance and the gain mantissa.
    * - ``tdm_ingest``
-     - ``u_rebuf.q_head``
-     - ``u_rebuf.seq_prb``
-     - -56.8
-     - The PRB number of the next token is chosen from the head entry and incremented in one cycle (23 levels).
-   * - ``tdm_ingest``
-     - ``queue_tag`` (port)
-     - ``u_ch_in.spare_data``, ``u_jobs.entries``
-     - -145.4 (second run)
-     - The tag of the queued job is compared with the beat and decides the write in the same cycle. In the run on ``tdm_top`` the worst path of the unit was -56.8 ps, so this path does better there.
-   * - ``tdm_out``
-     - ``u_input.out_data``
-     - ``cur_last_keep``, ``cur_bytes``
-     - -69.5
-     - The bit count of the RE is summed over its layers, then turned into the byte mask and the keep mask of the last beat (28 levels).
+     - ``u_jobs.read_ptr``
+     - ``u_re_frame.job_active``
+     - -27.6
+     - The head of the started-job list is read by pointer and decides the framing state of the RE stream in the same cycle (22 levels).
+   * - ``tdm_ctl``
+     - ``u_ring.write_ptr``
+     - ``u_ring.slot_record``
+     - -3.0
+     - Write select of the status ring from its pointer (10 levels).
+
+``tdm_out`` and ``tdm_state_buf`` meet the clock in this run. ``tdm_out`` missed it by 69.5 ps in the
+earlier run, on the byte and keep masks of the last beat (from ``u_input.out_data`` to ``cur_last_keep``).
 
 Layout
 ------
