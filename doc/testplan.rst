@@ -201,8 +201,8 @@ above 2,000 cycles.
 Measured figures
 ----------------
 
-The throughput run (``python3 dv/top/throughput.py``, 273 PRBs, C = 24, M = 8) checked all
-39,312 REs bit-exact and gave the following figures.
+``make throughput`` (273 PRBs of 8x8 64QAM at 23 dB, ``C`` = 4.0, ``M`` = 8, LLL and
+adaptive expansion on) checked all 39,312 REs bit-exact and gave the following figures.
 
 .. list-table::
    :header-rows: 1
@@ -211,30 +211,57 @@ The throughput run (``python3 dv/top/throughput.py``, 273 PRBs, C = 24, M = 8) c
      - measured
      - target
    * - cycles per vector
-     - 5.776
-     - at most 6.0
+     - 5.777
+     - at most 6.0 (met)
    * - tdm_qr busy cycles per PRB
-     - 820.2
+     - 339.0
      -
    * - tdm_lll busy cycles per PRB
-     - 825.0
+     - 662.4
      -
    * - preprocessing cycles per PRB
-     - 825.0
-     - at most 800 (missed)
+     - 662.4
+     - at most 800 (met)
    * - tightened REs
      - 0
+     - 0 (met)
+
+The busy counters count only the cycles in which a unit computes or writes its result, as
+the interface document defines them. An earlier count that included the cycles in which a
+finished PRB waited for a full state buffer gave 825 cycles per PRB, which was the pace of
+the search rather than that of the preprocessing.
+
+The recovery figures below come from ``make test`` (the tests ``top_abort_recovery``,
+``top_descriptors``, ``top_framing_*``, ``top_parity_*``), each with the input of the
+affected job complete and the output not backpressured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - cycles (limit 2,000)
+     - measured as
+   * - abort, no other job queued
+     - 1,220
+     - from the abort write to ``STATUS.IDLE``
+   * - rejected push
+     - 26
+     - from the push to ``STATUS.IDLE``
+   * - RE framing error of every kind
      - 0
-
-Note that the busy counters include the cycles in which a unit holds a finished PRB that the
-full state buffer cannot take yet. In this saturated run the search sets the pace at about
-830 cycles per PRB, so both busy figures follow it rather than the preprocessing time itself.
-
-The recovery figures of the CI tests were at most 1,219 cycles for an abort (with the input
-complete), 26 cycles for a rejected push and 0 cycles added for an RE framing error or an
-RE-buffer parity hit. A channel framing error or a channel-buffer parity hit shortened the
-run, because the erased PRB skips the search. The figures for a missing ``tlast`` and for a
-state-buffer parity hit are missing, because those tests fail.
+     - added to the idle time
+   * - RE buffer parity hit
+     - 0
+     - added to the idle time
+   * - channel framing error of every kind
+     - below 0 (at most -399)
+     - added to the idle time, because the erased PRB skips the search
+   * - channel buffer parity hit
+     - -564
+     - added to the idle time
+   * - state buffer parity hit
+     - 573
+     - added to the idle time
 
 Not built yet
 -------------

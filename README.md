@@ -1,0 +1,103 @@
+# Teesdale-MIMO
+
+Teesdale-MIMO is a lattice-reduction-aided soft-output MIMO detector for the 5G NR uplink.
+It takes 8 receive antennas, detects 1 to 8 spatial layers with QPSK, 16QAM, 64QAM or
+256QAM chosen per layer, and emits 8-bit max-log LLRs. It is sized for a 100 MHz carrier at
+30 kHz subcarrier spacing (273 PRBs) with one clock of 600 MHz on ASAP7. In the baseband
+SoC it sits between the DMRS channel estimator and the LDPC decoder.
+
+## Block diagram
+
+```
+ s_axis_ch --> tdm_ingest --> tdm_qr --> tdm_lll --> tdm_state_buf
+ s_axis_re -->  (channel and             (MMSE sorted QR,   (4 PRB entries)
+                 RE buffers)              complex LLL)           |
+                    |                                             v
+                    +------ REs ------> tdm_search: front end, 16 K-best stages
+                                                  |
+                                               tdm_llr --> tdm_out --> m_axis_llr
+ s_axil <--> tdm_ctl (registers, job queue, status ring, error log, irq)
+```
+
+## Features
+
+- Real-valued decomposition of the MMSE-extended channel, sorted QR by modified
+  Gram-Schmidt with a pipelined reciprocal square root, and rank-deficiency detection.
+- Complex LLL with a descriptor delta of 0.50 to 0.99, Givens re-triangularization that
+  keeps the diagonal real, `T` and `T^-1`, a swap cap and an overflow check.
+- A 16-stage elastic K-best search in the reduced lattice with Schnorr-Euchner
+  enumeration of 8 candidates a cycle, adaptive path expansion under a path-metric-ratio
+  threshold `C`, `M` up to 8, and a per-stage watchdog.
+- Back-mapping with clipping and a count of out-of-constellation components, exact
+  metrics on the original triangular system, and max-log LLRs in TS 38.211 bit order.
+- A 16-entry job queue with descriptor checks, a status ring with a slot reserved per job,
+  an error log with per-class counters, an interrupt, performance counters and abort.
+- Framing checks with resynchronization on both input streams, parity on every buffer, a
+  recompute from the stored channel after a state parity error, a backlog watermark that
+  tightens `C`, and erasure of every flagged RE, which still leaves the block exactly once.
+
+## Measured results
+
+| target | figure | limit | measured by |
+|---|---|---|---|
+| cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB | 5.777 | at most 6.0 | `make throughput` |
+| preprocessing cycles per PRB, same run | 662.4 | at most 800 | `make throughput` |
+| tightened REs, same run | 0 | 0 | `make throughput` |
+| RTL LLRs against the bit-true model | bit-exact on every test | bit-exact | `make test` |
+| hard-decision BER against QRM-MLD at the six sweep points | no error from either detector in 256,000 to 1,536,000 bits per point | 1.5x at 4x4, 4x at 8x8 | `make accuracy` |
+| recovery after an abort | 1,220 cycles | 2,000 | `make test` |
+| recovery after a bad descriptor | 26 cycles | 2,000 | `make test` |
+| recovery after a framing error or a buffer parity hit | at most 573 cycles added (state buffer parity) | 2,000 | `make test` |
+| line and branch coverage of the RTL | 98.0 % and 97.8 % | 90 % | `make coverage` |
+| mutants killed, proved equivalent or waived | 30 of 30 (1 proved, 2 waived) | 30, at most 2 waived | `make mutants` |
+| clock at the ASAP7 slow corner | missed: worst setup slack -422.4 ps before layout, -28.6 ps by the layout estimate of synthesis | 1.667 ns | `make synth` |
+
+The accuracy ratio is not resolved, because neither detector made an error at the sweep
+points in the bits that were run. Misses and open items are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
+
+## Building and testing
+
+The test command is:
+
+```
+make ci
+```
+
+It runs lint (Verilator and slang), elab (the synthesis lint of the whole design), test
+(cocotb unit and top-level tests on the simulator), mutants, formal (SymbiYosys) and
+coverage (Verilator). `.ci/run` installs the Python packages and calls it. Every package
+named by the customer is served by the registry and used as named. The tools behind each
+step, their versions and their commands are in [tools/README.rst](tools/README.rst).
+[doc/building.rst](doc/building.rst) lists every target and variable.
+
+## Layout of the repository
+
+| folder | contents |
+|---|---|
+| `rtl/` | SystemVerilog RTL, file lists (`rtl/tdm_top.f` is the shipped build, `rtl/tdm_sim.f` adds the bound checkers) |
+| `include/` | `tdm_regs.h`, the register map as software sees it |
+| `dv/` | reference model (`dv/model`), unit and top-level tests, formal harnesses, mutant table, coverage runner |
+| `doc/` | specification and user guide in reStructuredText |
+| `syn/` | timing constraints and the synthesis report reader |
+| `scripts/` | the mutant draw and run scripts and the generator of the reciprocal square root table |
+| `tools/` | everything that names the team's own tools |
+
+## Documents
+
+- [doc/architecture.rst](doc/architecture.rst): the design as built.
+- [doc/interface.rst](doc/interface.rst): ports, streams, registers, records and abort.
+- [doc/numerics.rst](doc/numerics.rst): every width, rounding and saturation.
+- [doc/ingest.rst](doc/ingest.rst), [doc/preprocessing.rst](doc/preprocessing.rst),
+  [doc/search.rst](doc/search.rst), [doc/primitives.rst](doc/primitives.rst): unit
+  organization, memories and their macro sets.
+- [doc/model.rst](doc/model.rst): the reference model, the operating point and accuracy.
+- [doc/testplan.rst](doc/testplan.rst), [doc/coverage.rst](doc/coverage.rst),
+  [doc/formal.rst](doc/formal.rst): verification.
+- [doc/implementation.rst](doc/implementation.rst): synthesis and timing.
+- [doc/design_review.rst](doc/design_review.rst): the review findings and their tests.
+- [doc/known_issues.rst](doc/known_issues.rst): failing tests, missed targets and missing
+  features.
+
+The algorithm follows the reference thesis on lattice-reduction-aided MIMO detection, and
+the symbol mapping follows TS 38.211.
