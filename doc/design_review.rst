@@ -179,7 +179,7 @@ Review of the changed design
      - high
      - every token whose PRB has a state entry waits for its bank, erased or not. Banks
        carry the sequence number and PRB of their contents, and a checker matches them
-     - ``search_fe``, ``search_pipe``
+     - ``search_fe``, ``search_pipe``, ``bank_tag``
    * - CR-02
      - an abort left banks loaded for a PRB that never had a token, and the next job used
        them

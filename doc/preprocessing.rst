@@ -377,6 +377,10 @@ cycle. The writer sees ``ready`` low in that cycle and holds its word, which kee
 read latency fixed. A read may be issued in the cycle of ``pop`` or ``invalidate`` and
 still returns the word of the old head entry.
 
+An abort frees every entry in its own cycle, complete or not, because every entry then
+belongs to a job that the abort ended. A word still being read returns as usual and is
+ignored by the front end.
+
 Parity injection
 ~~~~~~~~~~~~~~~~
 

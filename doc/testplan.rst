@@ -268,6 +268,9 @@ Not built yet
 
 * Abort during a recompute.
 * Queue full and status ring full in combination with an abort.
-* ``T`` overflow in tdm_lll, which needs a channel that drives an entry of ``T`` out of s8.
-* Reset from a random initial state and a run of the testbench on Verilator for coverage.
-* The accuracy sweep, which runs on the model alone (see the model document).
+* ``T`` overflow at the top level. It is tested in ``lll_unit``.
+
+The accuracy sweep runs on the model alone (see the model document). ``top_random_init``
+runs the fixed-expansion test of one and two layers from random register and memory values,
+through the simulator's two-state mode, and the coverage document describes the Verilator
+runs of every test.
