@@ -418,8 +418,9 @@ Stages at or above ``2L`` pass tokens unchanged. The search starts at level ``2L
 and ends at level 0.
 
 Erased and marker tokens pass every stage unchanged. A token whose bank was loaded as
-erased leaves the stage with ``erased`` set and every other field unchanged, and the
-stages below it pass it on as an erased token.
+erased, a token without state and a token whose job an abort has ended leave the stage
+with ``erased`` set and every other field unchanged, and the stages below it pass them on
+as erased tokens.
 
 Real row
 ~~~~~~~~
