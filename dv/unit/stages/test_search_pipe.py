@@ -227,7 +227,8 @@ def random_mods(rng, layers):
     return [int(rng.integers(0, 4)) for _ in range(layers)]
 
 
-@cocotb.test()
+# A stuck pipeline fails the test after 50,000 cycles, about four times the longest test
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_layers_and_modulations(dut):
     """Every layer count with random modulation mixes, adaptive on and off, M = 1 and M_MAX."""
     Clock(dut.clk, 2, unit="ns").start()
@@ -249,7 +250,7 @@ async def test_layers_and_modulations(dut):
     await bench.run()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_prb_switches(dut):
     """Short PRBs with different job parameters and banks, so several PRBs share the pipeline."""
     Clock(dut.clk, 2, unit="ns").start()
@@ -265,7 +266,7 @@ async def test_prb_switches(dut):
     await bench.run()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_watchdog(dut):
     """Watchdog limits that cut the enumeration, zero included."""
     Clock(dut.clk, 2, unit="ns").start()
@@ -297,7 +298,7 @@ def half_state(rng, job):
     return bt.lll(qr_state, job)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_ties_and_halves(dut):
     """Centres at exactly .5 and equal metrics, resolved by the enumeration index."""
     Clock(dut.clk, 2, unit="ns").start()
@@ -324,7 +325,7 @@ async def test_ties_and_halves(dut):
     await bench.run()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_erased_and_markers(dut):
     """Erased and marker tokens pass without a bank, and a bank loaded as erased erases its REs."""
     Clock(dut.clk, 2, unit="ns").start()
@@ -345,7 +346,7 @@ async def test_erased_and_markers(dut):
     await bench.run()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_reset_mid_traffic(dut):
     """Reset with tokens in every stage, then a clean run from the first cycle after reset."""
     Clock(dut.clk, 2, unit="ns").start()
@@ -375,7 +376,7 @@ async def test_reset_mid_traffic(dut):
     await bench.run()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_throughput(dut):
     """Cycles per RE per stage at the measured candidate load, no stalls."""
     Clock(dut.clk, 2, unit="ns").start()
@@ -411,7 +412,7 @@ async def test_throughput(dut):
                 f"{worst_interval:.2f} cycles per RE in a stage with at most {loads.max()} candidates")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_erased_before_bank(dut):
     """Erased REs of a PRB with state wait for its late banks, and the last one frees them."""
     Clock(dut.clk, 2, unit="ns").start()
@@ -432,7 +433,7 @@ async def test_erased_before_bank(dut):
     dut._log.info("late banks set by cycle %d, every later PRB matched", late.loaded_at)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_abort_mid_prb(dut):
     """An abort with REs in the stages and banks loaded for a PRB without REs, then a clean job."""
     Clock(dut.clk, 2, unit="ns").start()
