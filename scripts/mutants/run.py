@@ -130,6 +130,9 @@ def run_row(row, build, timeout):
         if not counts:
             return row, "no result", log
         if int(counts[-1].group(2)) > 0:
+            # A test stopped by the runner's wall-clock limit kills nothing
+            if "timed out after" in log.read_text():
+                return row, "time-out", log
             return row, f"killed by {test}", log
     return row, "survived", log
 

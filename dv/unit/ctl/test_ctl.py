@@ -273,7 +273,8 @@ UNMAPPED = [0x018, 0x01C, 0x034, 0x03C, 0x058, 0x05C, 0x078, 0x07C, 0x090, 0x0BC
             0x0FC, 0x11C, 0x200, 0x7FC, 0xFFC]
 
 
-@cocotb.test()
+# A stuck design fails each test in simulated time, at several times its longest run
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_register_map(dut):
     """Reset values, access types and SLVERR."""
     bench = Bench(dut)
@@ -342,7 +343,7 @@ async def test_register_map(dut):
         assert all(v == 0 for s in seen for v in s[2]), "inject reached another unit"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_descriptor_rules(dut):
     """Every rule broken once, boundaries accepted, jobs carry the descriptor."""
     bench = Bench(dut)
@@ -414,7 +415,7 @@ async def test_descriptor_rules(dut):
     bench.log.info("%d rejections and %d accepts checked", len(cases), len(boundaries))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_queue_and_ring_full(dut):
     """Queue full, ring full with 16 outstanding, REC_POP frees a slot."""
     bench = Bench(dut)
@@ -473,7 +474,7 @@ async def test_queue_and_ring_full(dut):
     assert status["records"] == 0 and status["running"] == 6 and status["queued"] == 1
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_write_order_and_races(dut):
     """AW and W in either order, back-to-back writes, read against write, W1C race."""
     bench = Bench(dut)
@@ -554,7 +555,7 @@ async def test_write_order_and_races(dut):
     assert int(dut.irq.value) == 0, "irq stays high after clearing"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_abort(dut):
     """Abort without and with flush, ended vector, records of flushed jobs."""
     bench = Bench(dut)
@@ -652,7 +653,7 @@ async def test_abort(dut):
     assert status["idle"] == 1 and status["records"] == 1, f"{status}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_events_and_counters(dut):
     """Simultaneous events, log order, overflow, counters and their clear race."""
     bench = Bench(dut)
@@ -763,7 +764,7 @@ async def test_events_and_counters(dut):
     assert (await bench.read_ok(IRQ_STATUS)) & IRQ_IDLE
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_reset_in_traffic(dut):
     """Reset while jobs, events and a write are in flight, then access in the first cycle."""
     bench = Bench(dut)
@@ -869,7 +870,7 @@ async def write_with(bench, addr, data, during_commit, before_commit=None):
     return resp
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_same_cycle_requests(dut):
     """Pops, reads and pushes that meet a write, an entry or a job start."""
     bench = Bench(dut)
@@ -959,7 +960,7 @@ def reject_entry(d, reason):
             "tag": d["tag"]}
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_sequence_reuse(dut):
     """Flush, pop every record, push: rejected while the ended job's sequence number is live."""
     bench = Bench(dut)
@@ -1007,7 +1008,7 @@ async def test_sequence_reuse(dut):
     check_job(await bench.pop_job(), d, 0)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_duplicate_tags(dut):
     """A repeated tag is rejected while its job is queued or running, and accepted after its record."""
     bench = Bench(dut)
@@ -1056,7 +1057,7 @@ async def test_duplicate_tags(dut):
                                        "tag": 0}]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_abort_response(dut):
     """The abort write answers one cycle after the ended vector is set, other writes do not wait."""
     bench = Bench(dut)

@@ -400,7 +400,8 @@ def expect_backlog(bench):
     bench.dut._log.info("%d REs tightened by the rule", count)
 
 
-@cocotb.test()
+# A stuck design fails each test in simulated time, at several times its longest run
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_prb_switches(dut):
     """Back-to-back jobs and PRBs with bank reloads, erased REs and an erased PRB, random stalls."""
     bench = Bench(dut, seed=21)
@@ -422,7 +423,7 @@ async def test_prb_switches(dut):
     await bench.run()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_backlog_watermark(dut):
     """A slow output with a low watermark and a short RE interval tightens REs by the rule."""
     bench = Bench(dut, seed=22, re_stall=0.0, tok_stall=0.85, y0_stall=0.3, interval=600,
@@ -462,7 +463,7 @@ async def test_backlog_watermark(dut):
     assert events, "no tightening event"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_state_parity(dut):
     """A parity hit asks for a recompute and reloads, and a second hit erases the PRB."""
     bench = Bench(dut, seed=23)
@@ -522,7 +523,7 @@ def add_marker(bench, job, prb):
     bench.expected_y0.append({"y0": [0] * 16})
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_busy_without_state(dut):
     """Tokens of an ended job pass one at a time with no context, and busy stays high for each."""
     bench = Bench(dut, seed=30, re_stall=0.9, tok_stall=0.3, y0_stall=0.3)
@@ -538,7 +539,7 @@ async def test_busy_without_state(dut):
     assert bench.busy_cycles > len(bench.expected_tokens) * 8, "tokens did not stay inside long enough"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_ended_job(dut):
     """An ended job's stale entries are dropped and its tokens pass erased without a bank."""
     bench = Bench(dut, seed=24)
@@ -558,7 +559,7 @@ async def test_ended_job(dut):
     assert not bench.entries, "an entry was left in the buffer"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_erased_before_state(dut):
     """An all-erased PRB whose REs arrive before its state entry waits, and its last RE frees the bank."""
     bench = Bench(dut, seed=25, watermark=0xFFFF)
@@ -581,7 +582,7 @@ async def test_erased_before_state(dut):
     assert bench.starts[first_re] > held.available_at, "erased RE passed before its state entry"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_second_hit_late(dut):
     """A second parity hit on a stage word after the front end and the first stages were loaded."""
     bench = Bench(dut, seed=26)
@@ -601,7 +602,7 @@ async def test_second_hit_late(dut):
     assert len(parity) == 2, f"{len(parity)} parity events"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_abort_preloaded(dut):
     """An abort while every bank holds a PRB that has no RE, then a job that starts at bank 0."""
     bench = Bench(dut, seed=27)
@@ -627,7 +628,7 @@ async def test_abort_preloaded(dut):
     dut._log.info("abort at cycle %d with PRB 1 loaded everywhere, next job matched", bench.aborted_at)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_abort_mid_prb(dut):
     """An abort in the middle of a PRB while the next PRB is being loaded, then a clean job."""
     bench = Bench(dut, seed=28, re_stall=0.0)
@@ -655,7 +656,7 @@ async def test_abort_mid_prb(dut):
     assert all(index < dead_tokens for index in bench.no_state_tokens)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_header_hit_first(dut):
     """A parity hit on the first header word of the first entry still names the PRB in the request."""
     bench = Bench(dut, seed=29)

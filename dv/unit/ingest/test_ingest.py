@@ -333,7 +333,8 @@ async def run_clean_jobs(env, jobs, ch_beats, re_beats):
     return ch_result, re_result
 
 
-@cocotb.test()
+# A stuck design fails each test in simulated time, at several times its longest run
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_normal_jobs(dut):
     """Jobs of several PRB ranges with random gaps and random ready."""
     env = await make_env(dut, 11)
@@ -353,7 +354,7 @@ async def test_normal_jobs(dut):
     dut._log.info("%d records and %d tokens match the model", len(env.records), len(env.tokens))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_channel_runs_ahead(dut):
     """The channel stream finishes several jobs before the RE stream starts (DR-03)."""
     env = await make_env(dut, 12)
@@ -483,21 +484,21 @@ async def framing_case(dut, stream, kind, seed):
                   erased_ch, erased_re, env.events[ev_faulty])
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 @cocotb.parametrize(kind=FAULTS)
 async def test_framing_channel(dut, kind):
     """A framing fault on the channel stream (DR-06, DR-07, review case 3)."""
     await framing_case(dut, "ch", kind, 100 + FAULTS.index(kind))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 @cocotb.parametrize(kind=FAULTS)
 async def test_framing_re(dut, kind):
     """A framing fault on the RE stream (DR-06, DR-07, review case 3)."""
     await framing_case(dut, "re", kind, 200 + FAULTS.index(kind))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_parity_injection(dut):
     """A flipped parity bit in each buffer: one channel word read with perr, one RE erased."""
     env = await make_env(dut, 31)
@@ -535,7 +536,7 @@ async def test_parity_injection(dut):
                   env.parity_hits[0], token["re_idx"], token["prb"])
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_bank_arbitration(dut):
     """Reads of one bank meet stream writes to the same bank and wait (review case 1)."""
     env = await make_env(dut, 41)
@@ -556,7 +557,7 @@ async def test_bank_arbitration(dut):
     assert env.collisions > 0, "no read met a write on its bank"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_read_wait_skipped_prbs(dut):
     """Every odd PRB missing, so that the stream writes one bank only while reads wait on it."""
     env = await make_env(dut, 43)
@@ -604,7 +605,7 @@ def check_ended_job(tokens, job, started_on_re):
     assert not data or data[-1]["last_of_prb"], f"job {job.tag:#x}: last PRB left open"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_abort_streams_apart(dut):
     """Abort while the channel stream is in job B and the RE stream in job A (DR-09)."""
     env = await make_env(dut, 51)
@@ -667,7 +668,7 @@ async def test_abort_streams_apart(dut):
                   len(tokens_of(env, job_a.seq)), len(c_tokens))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_reset_mid_traffic(dut):
     """Reset in the middle of both streams, then a beat taken in the first cycle after reset."""
     env = await make_env(dut, 61)
@@ -745,7 +746,7 @@ def mutate(rng, beats, beats_per_prb, rate):
     return out
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 @cocotb.parametrize(seed=[71, 72, 73, 74, 75, 76])
 async def test_random_faults(dut, seed):
     """Random framing faults on both streams at once against the rules model."""
@@ -775,7 +776,7 @@ async def test_random_faults(dut, seed):
                   env.events[EV_FRAMING_CH], env.events[EV_FRAMING_RE])
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 @cocotb.parametrize(scenario=["backpressure", "flush", "idle", "erased_range", "twice"])
 async def test_abort_variants(dut, scenario):
     """Abort under held backpressure, with a queue flush, when idle, in an erased range, twice."""
@@ -875,7 +876,7 @@ async def finish_with_live_job(env, rng, live, start):
     compare_records(view, apply_rules([live], ch_live, CH_BEATS))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 @cocotb.parametrize(gap=[1, 2, 4, 7, 12, 40])
 async def test_abort_twice(dut, gap):
     """Two aborts a few cycles apart close every started job exactly once."""
@@ -916,7 +917,7 @@ async def test_abort_twice(dut, gap):
     dut._log.info("gap %d: %d started jobs closed once each, next job bit-exact", gap, len(started))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 @cocotb.parametrize(scenario=["after_close", "broken_tail"])
 async def test_abort_closed_job(dut, scenario):
     """An abort never closes again a job whose closing token has already been issued."""
@@ -977,7 +978,7 @@ def tokens_of_tag(env, tag, start=0):
     return [token for token in env.tokens[start:] if token["tag"] == tag]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_abort_dropped_range(dut):
     """An erased range that waits unstarted behind another job's data is dropped and closed by a marker."""
     env = await make_env(dut, 330)
@@ -1025,7 +1026,7 @@ async def test_abort_dropped_range(dut):
                   len(b_tokens))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_abort_seq_reused(dut):
     """A job that reuses the sequence number of a job closed by a marker gets only its own marker."""
     env = await make_env(dut, 340)

@@ -188,7 +188,8 @@ def report_cycles(log, bench, prbs):
     return span / len(prbs)
 
 
-@cocotb.test()
+# A stuck design fails each test in simulated time, at several times its longest run
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_rayleigh_8x8(dut):
     """8x8 64QAM at 23 dB, delta 0.99, against the model, with cycle figures."""
     bench = Bench(dut, ready_probability=1.0, seed=11)
@@ -205,7 +206,7 @@ async def test_rayleigh_8x8(dut):
     assert per_prb <= 800, f"{per_prb:.1f} cycles per PRB is over the budget of 800"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_layers_and_delta(dut):
     """Every layer count at delta 0.50 and 0.99 with random backpressure."""
     bench = Bench(dut, ready_probability=0.6, seed=12)
@@ -236,7 +237,7 @@ def find_prbs(rng, job, count, wanted, tries=4000):
     return found
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_swap_cap(dut):
     """Cap 0 and a cap of 1 on channels that need more swaps."""
     bench = Bench(dut, ready_probability=0.8, seed=13)
@@ -268,7 +269,7 @@ def ill_conditioned_prb(rng, job, prb, spread):
     return Prb(job, prb, bittrue.qr(stimulus.channel_words(H), 0, job))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_overflow(dut):
     """Badly conditioned channels that push T past s8."""
     bench = Bench(dut, ready_probability=0.7, seed=14)
@@ -293,7 +294,7 @@ async def test_overflow(dut):
     assert overflow_events == expected, f"overflow events {overflow_events}, expected {expected}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_disabled_and_erased(dut):
     """LLL off gives T = I, an erased PRB writes only its header, a recompute sets redo."""
     bench = Bench(dut, ready_probability=0.5, seed=15)
@@ -317,7 +318,7 @@ async def test_disabled_and_erased(dut):
     compare(dut._log, prbs, bench.entries)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_ended_job(dut):
     """A job that ends while its entry is written is dropped, the next job is intact."""
     bench = Bench(dut, ready_probability=0.3, seed=16)

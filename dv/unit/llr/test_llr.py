@@ -262,7 +262,8 @@ def set_bank_bits(prbs):
         bank ^= 1
 
 
-@cocotb.test()
+# A stuck design fails each test in simulated time, at several times its longest run
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_model_lists(dut):
     """Search-result lists of random channels, every layer count, mixed modulations."""
     bench = Bench(dut, seed=11)
@@ -278,7 +279,7 @@ async def test_model_lists(dut):
     await bench.run(prbs)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_clipping_and_ties(dut):
     """Lists with far-off candidates (clipping), duplicates and equal metrics."""
     bench = Bench(dut, seed=12, in_stall=0.1, out_stall=0.1)
@@ -292,7 +293,7 @@ async def test_clipping_and_ties(dut):
     await bench.run(prbs)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_clip_register_and_gain(dut):
     """A small LLR clip, a zero LLR scale and M = 1 (every counter-hypothesis missing)."""
     bench = Bench(dut, seed=13, clip=20)
@@ -307,7 +308,7 @@ async def test_clip_register_and_gain(dut):
     await bench.run(prbs)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_erasures_and_markers(dut):
     """Erased REs, banks loaded as erased, markers and PRBs without state."""
     bench = Bench(dut, seed=14)
@@ -352,7 +353,7 @@ async def test_erasures_and_markers(dut):
     await bench.run(prbs)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_erased_before_bank(dut):
     """Erased REs of a PRB with state wait for its late bank, and the last one frees it."""
     bench = Bench(dut, seed=16, in_stall=0.1)
@@ -383,7 +384,7 @@ async def test_erased_before_bank(dut):
     dut._log.info("late PRB held until its bank was set, later PRBs matched")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_abort(dut):
     """An abort with REs inside and a bank loaded for a PRB without REs, then a clean run."""
     bench = Bench(dut, seed=17, in_stall=0.0, out_stall=0.3)
@@ -455,7 +456,7 @@ async def test_abort(dut):
     await bench.run(prbs)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_py3gpp_mapping(dut):
     """Noise-free identity channel: LLR signs give back the bits mapped by py3gpp."""
     from py3gpp import nrSymbolModulate

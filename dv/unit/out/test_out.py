@@ -222,7 +222,8 @@ def check_in_order(bench, jobs):
         f"records {bench.records}, expected {expected_records}")
 
 
-@cocotb.test()
+# A stuck design fails each test in simulated time, at several times its longest run
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_random_jobs(dut):
     """Random jobs under random backpressure, every beat and record checked."""
     rng = random.Random(1101)
@@ -252,7 +253,7 @@ async def test_random_jobs(dut):
     bench.log.info("%d REs and %d records match", len(bench.split_res()), len(bench.records))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_full_throughput(dut):
     """One beat a cycle for every RE size from one to four beats."""
     rng = random.Random(1202)
@@ -278,7 +279,7 @@ async def test_full_throughput(dut):
         check_in_order(bench, [tokens])
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_erased_and_markers(dut):
     """Erased REs carry zeros, markers give no beat, markers of ended jobs close them."""
     rng = random.Random(1303)
@@ -306,7 +307,7 @@ async def test_erased_and_markers(dut):
         [(0xC5, STATUS_ABORTED, 0), (0xC6, STATUS_ABORTED, 0)], f"{bench.records}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_abort_under_backpressure(dut):
     """Backpressure held across an abort: no beat lost or changed, cut PRB closed."""
     rng = random.Random(1404)
@@ -394,7 +395,7 @@ async def test_abort_under_backpressure(dut):
                        first_aborted, len(tokens_a) - first_aborted)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_reset_in_traffic(dut):
     """Reset with beats held and tokens in flight, then traffic from the first cycle."""
     rng = random.Random(1505)
@@ -431,7 +432,7 @@ async def test_reset_in_traffic(dut):
 PORT_PATTERNS = ["held", "flowing", "random"]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 @cocotb.parametrize(pattern=PORT_PATTERNS)
 async def test_abort_port_rule(dut, pattern):
     """REs whose first beat is valid when the abort write answers keep their LLRs, later ones are erased."""

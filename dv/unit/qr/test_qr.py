@@ -278,7 +278,8 @@ async def run_prbs(dut, bench, prbs, check_flags=True):
         compare(dut, prb, word, check_flags)
 
 
-@cocotb.test()
+# A stuck design fails each test in simulated time, at several times its longest run
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_every_layer_count(dut):
     """Random Rayleigh channels, mixed modulations, random grants and output stalls."""
     rng = random.Random(101)
@@ -297,7 +298,7 @@ async def test_every_layer_count(dut):
     assert bench.prb_done == number, f"prb_done pulsed {bench.prb_done} times for {number} PRBs"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_corner_channels(dut):
     """Duplicate columns, a dead antenna, full scale, zero and extreme noise variance."""
     rng = random.Random(202)
@@ -335,7 +336,7 @@ async def test_corner_channels(dut):
     assert rank_events == expected_events, f"{rank_events} rank events, expected {expected_events}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_cycle_budget(dut):
     """Cycles per PRB for every layer count, without stalls."""
     rng = random.Random(303)
@@ -359,7 +360,7 @@ async def test_cycle_budget(dut):
     dut._log.info("worst case %d cycles per PRB, budget %d", worst, CYCLE_BUDGET)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_erasure(dut):
     """Erased PRBs pass with zero state, a channel parity error erases its PRB."""
     rng = random.Random(404)
@@ -382,7 +383,7 @@ async def test_erasure(dut):
     dut._log.info("%d erased and %d parity PRBs passed as zero state", 3, len(expected))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_ended_jobs(dut):
     """PRBs of an ended job are dropped, in the queue or in flight."""
     rng = random.Random(505)
@@ -408,7 +409,7 @@ async def test_ended_jobs(dut):
     dut._log.info("3 PRBs of an ended job dropped, %d live PRBs match", len(live))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_recompute(dut):
     """A recompute request preempts the PRB in progress, which then resumes in order."""
     rng = random.Random(606)

@@ -458,7 +458,8 @@ def pipe_full(bench):
             and int(dut.qr_valid.value) and not int(dut.qr_ready.value))
 
 
-@cocotb.test()
+# A stuck design fails each test in simulated time, at several times its longest run
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_full_buffer(dut):
     """A recompute while the buffer is full and tdm_lll holds two PRBs with no slot."""
     bench = Bench(dut, seed=701)
@@ -483,7 +484,7 @@ async def test_full_buffer(dut):
     await bench.check_idle()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_waiting_result(dut):
     """A recompute while a finished result waits in tdm_qr's output register."""
     bench = Bench(dut, seed=702)
@@ -505,7 +506,7 @@ async def test_waiting_result(dut):
     await bench.check_idle()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_mid_reduction(dut):
     """A recompute while tdm_lll is in the middle of a reduction."""
     bench = Bench(dut, seed=703)
@@ -524,7 +525,7 @@ async def test_mid_reduction(dut):
     await bench.check_idle()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_two_recomputes(dut):
     """Recomputes of two PRBs in a row, the second while PRBs of the first wait to be redone."""
     bench = Bench(dut, seed=704)
@@ -545,7 +546,7 @@ async def test_two_recomputes(dut):
     await bench.check_idle()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_ended_job(dut):
     """The job of a recomputed PRB ends while it is redone, the next job is intact."""
     bench = Bench(dut, seed=705)
@@ -572,7 +573,7 @@ async def test_ended_job(dut):
     await bench.check_idle()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_injected_parity(dut):
     """A real parity flip in the buffer leads to a recompute of that PRB."""
     bench = Bench(dut, seed=706)

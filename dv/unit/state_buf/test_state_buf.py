@@ -89,25 +89,26 @@ class Writer:
         return (0, 0, 0, 1, int(self.redo), 0)
 
 
-@cocotb.test()
+# A stuck design fails each test in simulated time, at several times its longest run
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_random_traffic(dut):
     """Write, commit, read, pop, invalidate, redo, drop and inject in random order."""
     await run_traffic(dut, seed=3, cycles=12000, write_rate=0.8, read_rate=0.5)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_read_pressure(dut):
     """Heavy reading, so the writer is refused often."""
     await run_traffic(dut, seed=8, cycles=6000, write_rate=0.95, read_rate=0.9)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_slow_reader(dut):
     """A slow reader keeps every entry taken."""
     await run_traffic(dut, seed=21, cycles=6000, write_rate=0.95, read_rate=0.1)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_abort(dut):
     """Aborts free every entry while the writer and the reader are busy, and traffic goes on."""
     await run_traffic(dut, seed=34, cycles=8000, write_rate=0.9, read_rate=0.4, abort_rate=0.004)
