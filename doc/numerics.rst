@@ -354,9 +354,19 @@ The effective variant of the reference thesis (section 3.5, Table 3.3) reduces o
       Otherwise swap at ``p``, add one to the counter and set ``p = max(p - 1, 1)``.
 
 2. Final size reduction: for ``k = 1 .. L-1`` in increasing order and, within each
-   ``k``, for ``q = k-1`` down to 0, run ``SR(q, k)``.
+   ``k``, for ``q = k-1`` down to 0, run ``SR(q, k)`` and then the one-half correction
+   of the same pair.
 
-A cap of 0 therefore allows no swap, and the counter never exceeds 255. The cap ends
+The one-half correction removes what the rounded reciprocal ``rc[q]`` can leave behind,
+a part of ``W[q][k]`` just above half the diagonal. With ``d = W[q][q].re``, each part
+``x`` of ``W[q][k]`` gives the correction part ``sign(x)`` (+1 or -1) when ``2|x| > d``,
+and 0 otherwise. A nonzero correction ``mu_c`` is applied once, by steps 3 and 4 of
+``SR(q, k)`` with ``mu = mu_c`` and the same saturation and overflow check. An overflow
+of the correction ends everything as an ``SR`` overflow does. The loop never runs the
+correction. After the final size reduction of a PRB that did not overflow, every part of
+``W[q][k]`` with ``q < k`` satisfies ``2|part| <= W[q][q].re``.
+
+A cap of 0 allows no swap, and the counter never exceeds 255. The cap ends
 only the loop, so a capped PRB still gets the final size reduction. An overflow in any
 ``SR`` step ends everything at once: the loop and the final size reduction are skipped
 from there on, and the output is the basis that the last applied step left, which still

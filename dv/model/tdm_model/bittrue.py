@@ -43,6 +43,7 @@ class PrbState(QrState):
     capped: int = 0
     overflow: int = 0
     recomputed: int = 0
+    W_work: list = None
 
     @property
     def prb_capped(self):

@@ -39,6 +39,20 @@ class Reducer:
         mu = (sat(rnd(w[0] * m, 31 + e), MU_W), sat(rnd(w[1] * m, 31 + e), MU_W))
         if mu == (0, 0):
             return
+        self.apply(q, k, mu)
+        self.trace.append(("SR", q, k, mu))
+
+    # one-half correction after a final size reduction step
+    def correct(self, q, k):
+        d = self.W[q][q][0]
+        mu = tuple((1 if x > 0 else -1) if 2 * abs(x) > d else 0 for x in self.W[q][k])
+        if mu == (0, 0):
+            return
+        self.apply(q, k, mu)
+        self.trace.append(("correction", q, k, mu))
+
+    # steps 3 and 4 of SR(q, k) with a given coefficient
+    def apply(self, q, k, mu):
         layers = self.layers
         new_T = [None] * layers
         new_Ti = [None] * layers
@@ -57,7 +71,6 @@ class Reducer:
         for j in range(layers):
             self.T[j][k] = new_T[j]
             self.Ti[q][j] = new_Ti[j]
-        self.trace.append(("SR", q, k, mu))
 
     def lovasz(self, p):
         a = self.W[p - 1][p]
@@ -125,6 +138,7 @@ class Reducer:
             for k in range(1, layers):
                 for q in range(k - 1, -1, -1):
                     self.size_reduce(q, k)
+                    self.correct(q, k)
         except _Overflow:
             pass
 
@@ -150,4 +164,5 @@ def reduce_state(state, job):
     state.capped = reducer.capped
     state.overflow = reducer.overflow
     state.trace = reducer.trace
+    state.W_work = reducer.W
     return state

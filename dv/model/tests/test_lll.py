@@ -18,10 +18,23 @@ def correlated_channel(rng, layers):
     return stimulus.channel_words(H / 4)
 
 
+def assert_half_reduced(state):
+    # Check the working basis exactly, and the written R_red with one LSB for its rounding
+    layers = state.layers
+    for k in range(1, layers):
+        for q in range(k):
+            diagonal = state.W_work[q][q][0]
+            for part in state.W_work[q][k]:
+                assert 2 * abs(part) <= diagonal, (q, k, part, diagonal)
+            for part in state.R_red[q, k]:
+                assert 2 * abs(int(part)) <= state.R_red[q, q, 0] + 1, (q, k, part)
+
+
 def test_lll_invariants_and_float_agreement():
     rng = np.random.default_rng(4)
     agree = 0
     total_swaps = 0
+    corrections = 0
     for trial in range(150):
         layers = int(rng.integers(2, 9))
         job = Job(layers=layers, mods=tuple(rng.integers(0, 4, layers)), lll_en=1,
@@ -42,16 +55,15 @@ def test_lll_invariants_and_float_agreement():
             for p in range(1, layers):
                 lhs = abs(R_red[p - 1, p]) ** 2 + R_red[p, p].real ** 2
                 assert lhs >= delta * R_red[p - 1, p - 1].real ** 2 * (1 - 1e-2)
-            for k in range(1, layers):
-                for q in range(k):
-                    # rcp_red errors build up over swaps and scale with mu, so allow 0.55
-                    bound = state.R_red[q, q, 0] * 0.55 + 2
-                    assert np.all(np.abs(state.R_red[q, k]) <= bound)
+        if not state.overflow:
+            assert_half_reduced(state)
+            corrections += sum(1 for step in state.trace if step[0] == "correction")
         W, _, T_float, swaps, _ = fm.complex_lll(R, job.delta / 100)
         agree += np.array_equal(T_float, T) and swaps == state.swaps
         total_swaps += state.swaps
-    print(f"float LLL agrees on {agree} of 150 PRBs, {total_swaps} swaps in all")
-    assert total_swaps > 100
+    print(f"float LLL agrees on {agree} of 150 PRBs, {total_swaps} swaps in all, "
+          f"{corrections} one-half corrections")
+    assert total_swaps > 100 and corrections > 0
 
     # Near-singular draws with almost no noise keep diagonals close to the pivot floor, where
     # the fixed-point swaps can part from floating point
@@ -125,3 +137,28 @@ def test_lll_detection_at_high_snr(layers):
         errors += int(((out[:, :job.bits] < 0) != case.bits).sum())
     print(f"L={layers}: {swaps} swaps, {errors} bit errors")
     assert errors == 0
+
+
+def test_one_half_correction_rule():
+    rng = np.random.default_rng(21)
+    corrected = 0
+    for trial in range(600):
+        layers = int(rng.integers(2, 9))
+        job = Job(layers=layers, mods=(2,) * layers, lll_en=1, delta=int(rng.integers(50, 100)))
+        state = bt.prepare(correlated_channel(rng, layers), int(rng.integers(0, 4)), job)
+        if state.overflow:
+            continue
+        assert_half_reduced(state)
+
+        # Find the final pass, where every pair gets at most one correction of unit parts
+        final = [index for index, step in enumerate(state.trace) if step[0] == "swap"]
+        tail = state.trace[final[-1] + 1 if final else 0:]
+        pairs = [(step[1], step[2]) for step in tail if step[0] == "correction"]
+        assert len(pairs) == len(set(pairs))
+        for step in tail:
+            if step[0] == "correction":
+                assert step[1] < step[2] and set(step[3]) <= {-1, 0, 1} and step[3] != (0, 0)
+                corrected += 1
+    print(f"{corrected} one-half corrections in 600 PRBs")
+    assert corrected > 0
+
