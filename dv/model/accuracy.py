@@ -21,12 +21,12 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     mode = parser.add_mutually_exclusive_group()
     mode.add_argument("--quick", action="store_true", help="a few seconds, for CI (the default)")
-    mode.add_argument("--full", action="store_true", help="full run (2,000 channel draws per point)")
+    mode.add_argument("--full", action="store_true", help="full run (3,000 channel draws, 48,000 vectors per point)")
     parser.add_argument("--channels", type=int, help="channel draws per point, 16 REs each")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--workers", type=int)
     arguments = parser.parse_args()
-    channels = arguments.channels or (2000 if arguments.full else 6)
+    channels = arguments.channels or (3000 if arguments.full else 6)
 
     print(f"accuracy: bit-true model (M = {sweep.DETECTOR_M}, adaptive, LLL delta = "
           f"{sweep.DELTA / 100}) against floating-point QRM-MLD, {channels} channels of "
@@ -36,6 +36,7 @@ def main():
     print(header, flush=True)
     misses = []
     thin = []
+    bounds = []
     for point in sweep.POINTS:
         layers, mod, _ = point
         c = sweep.OPERATING_C[point]
@@ -56,10 +57,15 @@ def main():
                           f"in {tally.bits} bits, limit {limit}x")
         if min(model_errors, qrm_errors) < 100:
             thin.append(name)
+        if model_errors == 0 and qrm_errors == 0:
+            bounds.append(f"{name}: BER below {3 / tally.bits:.1e} for both detectors "
+                          f"(rule of three, 95 %, {tally.bits} bits)")
 
     print()
     if thin:
         print("fewer than 100 errors from one of the detectors at: " + ", ".join(thin))
+    for line in bounds:
+        print(line)
     if misses:
         print("misses:")
         for line in misses:
