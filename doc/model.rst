@@ -82,13 +82,15 @@ These names and signatures are stable, so unit testbenches can import them.
        ``Qh`` (``(8, 8, 2)``, row ``j`` is ``Q1^H`` row ``j``), ``s``, ``reg`` (8 ints),
        ``gain``, ``rank_def`` and ``erased``. An erased PRB is all zero, ``perm`` and
        ``gain`` included
-   * - ``lll(qr_state, job)``
+   * - ``lll(qr_state, job, recomputed=False)``
      - ``PrbState``, the ``QrState`` fields plus ``R_red``, ``Qh_red``, ``s_red``, ``T``,
-       ``T_inv``, ``rcp_red``, ``swaps``, ``capped`` (the cap ended the loop) and
-       ``overflow``. ``prb_capped`` is the header flag, the OR of the two. With
-       ``lll_en = 0`` or one layer the reduced fields equal the QR ones and ``T = I``
-   * - ``prepare(H, nvar, job, erased=False)``
-     - ``lll(qr(...), job)``
+       ``T_inv``, ``rcp_red``, ``swaps``, ``capped`` (the cap ended the loop),
+       ``overflow``, ``recomputed`` and ``W_work`` (the working ``W`` at the end).
+       ``prb_capped`` is the header flag, the OR of ``capped`` and ``overflow``. With
+       ``recomputed`` set the loop runs with the cap ``min(swap_cap, RECOMPUTE_CAP)``.
+       With ``lll_en = 0`` or one layer the reduced fields equal the QR ones and ``T = I``
+   * - ``prepare(H, nvar, job, erased=False, recomputed=False)``
+     - ``lll(qr(...), job, recomputed)``
    * - ``zero_state(layers)``
      - the state of an erased PRB
    * - ``frontend(state, y)``
@@ -115,14 +117,16 @@ them against literal scalar forms of the numerics document.
 Transaction model
 -----------------
 
-``transaction.run_job(job, prbs, cfg, tightened, aborted_from, accepted)`` gives the
+``transaction.run_job(job, prbs, cfg, tightened, aborted_from, accepted, recomputed)`` gives the
 expected ``OutRe`` list of a job in output order and its completion ``Record``. Each PRB
 is a ``PrbInput`` with the channel, ``nvar`` and 144 received vectors, and with the
 errors to inject: ``ch_erased`` (channel framing or channel-buffer parity), ``re_erased``
 (RE framing), ``re_parity`` (RE indices read with an RE-buffer parity error) and
 ``state_parity`` (one hit recomputes the PRB, a second erases it). Whether an RE is
 tightened depends on timing, so you pass the flags read from the output in
-``tightened``. For an abort, REs from index ``aborted_from`` on leave erased with the
+``tightened``. In the same way, ``recomputed`` takes the per-PRB recomputed flags read
+from the output, which select the recompute swap cap. Without it the flags follow
+``state_parity``. For an abort, REs from index ``aborted_from`` on leave erased with the
 aborted flag, and the job ends after ``accepted`` REs.
 
 ``JobResult.beats()`` packs the REs into output beats with ``tdata``, ``tkeep``,

@@ -372,6 +372,11 @@ only the loop, so a capped PRB still gets the final size reduction. An overflow 
 from there on, and the output is the basis that the last applied step left, which still
 satisfies ``W = G R T`` with ``T`` unimodular. For ``L = 1`` nothing runs.
 
+A PRB recomputed after a state parity error runs the loop with the cap
+``min(cap, 16)``. When that cap ends the loop, the PRB is capped exactly as with the
+descriptor's cap, and a recomputed PRB that needs no more than 16 swaps comes out as
+before.
+
 Output
 ^^^^^^
 

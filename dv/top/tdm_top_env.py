@@ -169,41 +169,49 @@ class PrbExpect:
         self.job = job_stim.job
         self.cfg = cfg
         self.number = job_stim.job.first_prb + index
-        self._state = None
-        self._normal = None
+        self._states = {}
+        self._normal = {}
+
+    def state_for(self, recomputed=False):
+        """Model state of the PRB, with the recompute swap cap when the output says so."""
+        recomputed = bool(recomputed)
+        if recomputed not in self._states:
+            self._states[recomputed] = bittrue.prepare(self.stim.H_q, self.stim.nvar_q, self.job,
+                                                       erased=self.stim.erased,
+                                                       recomputed=recomputed)
+        return self._states[recomputed]
 
     @property
     def state(self):
-        if self._state is None:
-            self._state = bittrue.prepare(self.stim.H_q, self.stim.nvar_q, self.job,
-                                          erased=self.stim.erased)
-        return self._state
+        return self.state_for(self.stim.recomputed)
 
     @property
     def erased(self):
         return bool(self.stim.erased or self.state.erased)
 
-    def flags(self):
+    def flags(self, recomputed_seen=None):
         """PRB flags in tuser. An RE-stream erasure leaves the state flags open."""
         recomputed = int(self.stim.recomputed)
         if self.erased:
             return {U_RANK_DEF: 0, U_CAPPED: 0, U_RECOMPUTED: recomputed, U_PRB_ERASED: 1}
         if self.stim.re_erased:
             return {}
-        state = self.state
+        state = self.state_for(recomputed if recomputed_seen is None else recomputed_seen)
         return {U_RANK_DEF: int(state.rank_def), U_CAPPED: int(state.prb_capped),
                 U_RECOMPUTED: recomputed, U_PRB_ERASED: 0}
 
-    def result(self, re_index, tightened):
+    def result(self, re_index, tightened, recomputed_seen=None):
         """LLR bytes, watchdog flag and clip count of one RE."""
+        recomputed = bool(self.stim.recomputed if recomputed_seen is None else recomputed_seen)
+        state = self.state_for(recomputed)
         if not tightened:
-            if self._normal is None:
-                out, fired, clips, _ = bittrue.detect_batch(self.state, self.stim.y_q, self.job,
+            if recomputed not in self._normal:
+                out, fired, clips, _ = bittrue.detect_batch(state, self.stim.y_q, self.job,
                                                             self.cfg, None)
-                self._normal = (out, fired, clips)
-            out, fired, clips = self._normal
+                self._normal[recomputed] = (out, fired, clips)
+            out, fired, clips = self._normal[recomputed]
             return out[re_index], bool(fired[re_index]), int(clips[re_index])
-        out, fired, clips, _ = bittrue.detect_batch(self.state, self.stim.y_q[re_index:re_index + 1],
+        out, fired, clips, _ = bittrue.detect_batch(state, self.stim.y_q[re_index:re_index + 1],
                                                     self.job, self.cfg, np.array([True]))
         return out[0], bool(fired[0]), int(clips[0])
 
@@ -321,6 +329,7 @@ class Scoreboard:
 
         # RE flags taken from the output
         tightened = bit(first, U_TIGHT)
+        recomputed = bit(first, U_RECOMPUTED)
         aborted = bit(first, U_ABORTED)
         erased = bit(first, U_ERASED)
         if aborted and not job_expect.aborted:
@@ -333,14 +342,14 @@ class Scoreboard:
             want_bytes = [0] * job.bits
             flags[U_ERASED] = 1
         else:
-            prb_flags = prb.flags()
+            prb_flags = prb.flags(recomputed)
             flags.update(prb_flags)
             if expected.erased or prb.erased:
                 want_bytes = [0] * job.bits
                 flags.update({U_ERASED: 1, U_WATCHDOG: 0, U_CLIPPED: 0})
                 clips = 0
             else:
-                llr, fired, clips = prb.result(expected.re_index, tightened)
+                llr, fired, clips = prb.result(expected.re_index, tightened, recomputed)
                 want_bytes = [int(value) & 0xFF for value in llr[:job.bits]]
                 flags.update({U_ERASED: 0, U_WATCHDOG: int(fired), U_CLIPPED: int(clips > 0)})
             job_expect.clip_sum += clips

@@ -15,6 +15,7 @@ SYM_W = 10
 MET_W = 32
 NFLOOR = 1 << 10
 KEY_LIMIT = 1 << 62
+RECOMPUTE_CAP = 16
 
 
 @dataclass
@@ -176,7 +177,7 @@ def qr(H, nvar, job, erased=False):
                    gain=gain, rank_def=rank_def, erased=0)
 
 
-def lll(qr_state, job):
+def lll(qr_state, job, recomputed=False):
     fields = {name: getattr(qr_state, name) for name in QrState.__dataclass_fields__}
     state = PrbState(**fields)
     identity = np.zeros((MAX_LAYERS, MAX_LAYERS, 2), dtype=np.int64)
@@ -190,12 +191,14 @@ def lll(qr_state, job):
     state.rcp_red = list(qr_state.rcp)
     if job.lll_en and not qr_state.erased:
         from .reduction import reduce_state
-        reduce_state(state, job)
+        cap = min(job.swap_cap, RECOMPUTE_CAP) if recomputed else job.swap_cap
+        reduce_state(state, job, cap)
+    state.recomputed = int(recomputed)
     return state
 
 
-def prepare(H, nvar, job, erased=False):
-    return lll(qr(H, nvar, job, erased=erased), job)
+def prepare(H, nvar, job, erased=False, recomputed=False):
+    return lll(qr(H, nvar, job, erased=erased), job, recomputed)
 
 
 # Front end

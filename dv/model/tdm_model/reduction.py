@@ -14,11 +14,11 @@ class _Overflow(Exception):
 
 
 class Reducer:
-    def __init__(self, state, job):
+    def __init__(self, state, job, cap):
         layers = state.layers
         self.layers = layers
         self.delta = job.delta
-        self.cap = job.swap_cap
+        self.cap = cap
         self.W = [[(int(state.R[j, k, 0]) << 4, int(state.R[j, k, 1]) << 4) for k in range(layers)]
                   for j in range(layers)]
         self.Q = [[(int(state.Qh[j, a, 0]) << 4, int(state.Qh[j, a, 1]) << 4) for a in range(8)]
@@ -143,11 +143,11 @@ class Reducer:
             pass
 
 
-def reduce_state(state, job):
+def reduce_state(state, job, cap=None):
     layers = state.layers
     if layers < 2:
         return state
-    reducer = Reducer(state, job)
+    reducer = Reducer(state, job, job.swap_cap if cap is None else cap)
     reducer.run()
     for j in range(layers):
         for k in range(layers):

@@ -55,18 +55,21 @@ class JobResult:
         return [beat for re in self.res for beat in out_beats(re)]
 
 
-def prb_state(job, prb):
+def prb_state(job, prb, recomputed=None):
     # an erased channel skips the arithmetic, a second state parity hit erases the PRB
     erased = prb.ch_erased or prb.state_parity >= 2
-    state = bt.prepare(prb.H, prb.nvar, job, erased=erased)
-    state.recomputed = int(prb.state_parity >= 1)
-    return state
+    if recomputed is None:
+        recomputed = prb.state_parity >= 1
+    return bt.prepare(prb.H, prb.nvar, job, erased=erased, recomputed=bool(recomputed))
 
 
-def run_job(job, prbs, cfg=None, tightened=None, aborted_from=None, accepted=None):
+def run_job(job, prbs, cfg=None, tightened=None, aborted_from=None, accepted=None,
+            recomputed=None):
     """Expected output REs and completion record of one job.
 
     tightened: per-RE flags in job order (taken from the output), or None.
+    recomputed: per-PRB recomputed flags in job order (taken from the output), or None to
+    take them from the injected state parity hits.
     aborted_from, accepted: an abort lets REs 0 .. aborted_from-1 leave normally and
     REs aborted_from .. accepted-1 leave erased with the aborted flag.
     """
@@ -87,7 +90,7 @@ def run_job(job, prbs, cfg=None, tightened=None, aborted_from=None, accepted=Non
         if start >= leaving:
             break
         number = job.first_prb + index
-        state = prb_state(job, prb)
+        state = prb_state(job, prb, None if recomputed is None else recomputed[index])
         states.append(state)
         live = max(0, min(RE_PER_PRB, cut - start))
         erased_res = np.zeros(RE_PER_PRB, dtype=bool)

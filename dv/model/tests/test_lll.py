@@ -162,3 +162,38 @@ def test_one_half_correction_rule():
     print(f"{corrected} one-half corrections in 600 PRBs")
     assert corrected > 0
 
+
+def test_recompute_cap():
+    rng = np.random.default_rng(106)
+    job = Job(layers=8, mods=(2,) * 8, lll_en=1, delta=99, swap_cap=255)
+    heavy = None
+    light = None
+    for trial in range(200):
+        H = correlated_channel(rng, 8)
+        nvar = int(rng.integers(0, 4))
+        state = bt.prepare(H, nvar, job)
+        if state.swaps > bt.RECOMPUTE_CAP and heavy is None:
+            heavy = (H, nvar, state)
+        if 0 < state.swaps <= bt.RECOMPUTE_CAP and light is None:
+            light = (H, nvar, state)
+    assert heavy is not None and light is not None
+
+    # A heavy PRB stops at 16 swaps and is capped, like a descriptor cap of 16
+    H, nvar, full = heavy
+    again = bt.prepare(H, nvar, job, recomputed=True)
+    assert again.swaps == bt.RECOMPUTE_CAP and again.capped == 1 and again.recomputed == 1
+    capped = bt.prepare(H, nvar, job.with_(swap_cap=bt.RECOMPUTE_CAP))
+    assert np.array_equal(again.R_red, capped.R_red) and np.array_equal(again.T, capped.T)
+    assert not np.array_equal(again.T, full.T)
+
+    # A smaller descriptor cap still rules
+    small = bt.prepare(H, nvar, job.with_(swap_cap=3), recomputed=True)
+    assert small.swaps == 3 and small.capped == 1
+
+    # A light PRB is unchanged
+    H, nvar, full = light
+    again = bt.prepare(H, nvar, job, recomputed=True)
+    assert again.capped == 0 and again.swaps == full.swaps
+    for name in ("R_red", "Qh_red", "s_red", "T"):
+        assert np.array_equal(getattr(again, name), getattr(full, name))
+    print(f"heavy PRB {heavy[2].swaps} swaps, light PRB {light[2].swaps} swaps")

@@ -120,3 +120,32 @@ def test_ok_record_and_clip_does_not_flag():
     if not flagged:
         assert result.record.status == transaction.STATUS_OK
     assert result.record.clip_count == sum(re.clip_count for re in result.res)
+
+
+def test_recomputed_flags_from_output():
+    rng = np.random.default_rng(106)
+    job = Job(layers=8, mods=(2,) * 8, tag=9, first_prb=40, prb_count=2, lll_en=1, delta=99,
+              swap_cap=255)
+
+    # Draw a PRB that needs more swaps than a recompute allows
+    for trial in range(200):
+        H = stimulus.rayleigh_channel(rng, 8)
+        H[:, 1:] = H[:, 1:] + rng.uniform(0, 3) * H[:, :1]
+        case = stimulus.transmit(rng, H / 4, job, 23.0, stream.RE_PER_PRB)
+        if bt.prepare(case.H_q, case.nvar_q, job).swaps > bt.RECOMPUTE_CAP:
+            break
+    heavy = PrbInput(H=case.H_q, nvar=case.nvar_q, y=case.y_q)
+    prbs = [heavy, make_prbs(rng, job, 1, ebn0_db=23.0)[0]]
+
+    # The flags read from the output decide the cap, not the injected hits
+    plain = transaction.run_job(job, prbs)
+    again = transaction.run_job(job, prbs, recomputed=[True, False])
+    assert not plain.res[0].capped and not plain.res[0].recomputed
+    assert again.states[0].swaps == bt.RECOMPUTE_CAP
+    assert again.res[0].capped and again.res[0].recomputed and again.res[143].recomputed
+    assert not again.res[144].recomputed
+    assert again.record.capped_prbs == 1 and again.record.recomputed_prbs == 1
+    assert again.record.status == transaction.STATUS_FLAGGED
+    assert [re.llr for re in again.res[144:]] == [re.llr for re in plain.res[144:]]
+    prbs[0].state_parity = 1
+    assert transaction.run_job(job, prbs).res[0].capped
