@@ -39,7 +39,7 @@ class Reducer:
         mu = (sat(rnd(w[0] * m, 31 + e), MU_W), sat(rnd(w[1] * m, 31 + e), MU_W))
         if mu == (0, 0):
             return
-        self.apply(q, k, mu)
+        self.apply(q, k, mu, "SR")
         self.trace.append(("SR", q, k, mu))
 
     # one-half correction after a final size reduction step
@@ -48,11 +48,11 @@ class Reducer:
         mu = tuple((1 if x > 0 else -1) if 2 * abs(x) > d else 0 for x in self.W[q][k])
         if mu == (0, 0):
             return
-        self.apply(q, k, mu)
+        self.apply(q, k, mu, "correction")
         self.trace.append(("correction", q, k, mu))
 
     # steps 3 and 4 of SR(q, k) with a given coefficient
-    def apply(self, q, k, mu):
+    def apply(self, q, k, mu, step):
         layers = self.layers
         new_T = [None] * layers
         new_Ti = [None] * layers
@@ -64,6 +64,7 @@ class Reducer:
         for value in new_T + new_Ti:
             if not (T_MIN <= value[0] <= T_MAX and T_MIN <= value[1] <= T_MAX):
                 self.overflow = 1
+                self.trace.append((step + " overflow", q, k, mu))
                 raise _Overflow()
         for i in range(q + 1):
             prod = cmul(mu, self.W[i][q])

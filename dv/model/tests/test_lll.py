@@ -197,3 +197,38 @@ def test_recompute_cap():
     for name in ("R_red", "Qh_red", "s_red", "T"):
         assert np.array_equal(getattr(again, name), getattr(full, name))
     print(f"heavy PRB {heavy[2].swaps} swaps, light PRB {light[2].swaps} swaps")
+
+
+def replay_T(trace, layers):
+    # Apply the logged column steps to the identity, with swaps exchanging columns
+    T = np.eye(layers, dtype=complex)
+    for step in trace:
+        if step[0] in ("SR", "correction"):
+            _, q, k, mu = step
+            T[:, k] -= complex(*mu) * T[:, q]
+        elif step[0] == "swap":
+            p = step[1]
+            T[:, [p - 1, p]] = T[:, [p, p - 1]]
+    return T
+
+
+def test_correction_overflow_keeps_last_basis():
+    rng = np.random.default_rng(3071)
+    job = Job(layers=3, mods=(0, 1, 0), lll_en=1, delta=99)
+    found = {}
+    for trial in range(400):
+        H = stimulus.rayleigh_channel(rng, 3) / 64
+        H[:, 1] = 300 * H[:, 0] + 1e-4 * (rng.standard_normal(8) + 1j * rng.standard_normal(8))
+        state = bt.prepare(stimulus.channel_words(H), 5, job)
+        if state.overflow:
+            kind = state.trace[-1][0]
+            assert kind in ("SR overflow", "correction overflow")
+            found.setdefault(kind, state)
+    assert set(found) == {"SR overflow", "correction overflow"}
+
+    # Both kinds keep T from before the failing step and end the reduction
+    for kind, state in found.items():
+        T = complex_of(state.T, 3)
+        assert np.array_equal(T, replay_T(state.trace[:-1], 3)), kind
+        assert state.prb_capped and not state.capped
+    print({kind: state.trace[-1] for kind, state in found.items()})
