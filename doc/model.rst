@@ -198,6 +198,13 @@ signs against py3gpp ``nrSymbolDemodulate`` on an identity channel (QPSK and 16Q
 modulations it supports), the beats, the framing rules and the job model, and they run
 both scripts below in their quick mode.
 
+The size-reduction invariant is checked on the working ``W`` of every PRB that did not
+overflow, exactly (``2|part| <= W[q][q].re``). On the
+written ``R_red`` the same check allows one LSB, ``2|part| <= R_red[q][q].re + 1``,
+because both sides are rounded to .12. A rank-deficient 6-layer PRB with diagonals near
+the pivot floor (about 2^-9) was found that needs a second correction, so the invariant
+does not hold for every PRB (see the known issues). The tests draw no such PRB.
+
 Sweep points
 ------------
 

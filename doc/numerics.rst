@@ -363,8 +363,10 @@ a part of ``W[q][k]`` just above half the diagonal. With ``d = W[q][q].re``, eac
 and 0 otherwise. A nonzero correction ``mu_c`` is applied once, by steps 3 and 4 of
 ``SR(q, k)`` with ``mu = mu_c`` and the same saturation and overflow check. An overflow
 of the correction ends everything as an ``SR`` overflow does. The loop never runs the
-correction. After the final size reduction of a PRB that did not overflow, every part of
-``W[q][k]`` with ``q < k`` satisfies ``2|part| <= W[q][q].re``.
+correction. In a PRB that did not overflow, it leaves every part of ``W[q][k]`` with
+``q < k`` at ``2|part| <= W[q][q].re``, unless ``SR(q, k)`` left a part above one and a
+half diagonals. That can happen with a large coefficient on a diagonal near the pivot
+floor, and the single correction then leaves the part above one half.
 
 A cap of 0 allows no swap, and the counter never exceeds 255. The cap ends
 only the loop, so a capped PRB still gets the final size reduction. An overflow in any
