@@ -378,14 +378,18 @@ errors, so a point where the baseline makes no error is met only when the model 
 none either. Every point with fewer than 100 errors from either detector is named, and
 misses are printed on a list. The exit status is 1 when there is a miss.
 
-Run ``python3 dv/model/accuracy.py --full`` for the full measurement (2,000 channel
-draws per point) and ``python3 dv/model/accuracy.py --quick`` for the quick mode of a
-few seconds that the test suite runs. ``--channels``, ``--seed`` and ``--workers`` are
-also accepted.
+You run the full measurement with ``make accuracy``, which calls
+``python3 dv/model/accuracy.py --full`` (3,000 channel draws or 48,000 vectors per point,
+the size of the operating-point study). ``python3 dv/model/accuracy.py --quick`` is the
+quick mode of a few seconds that the test suite runs. ``--channels``, ``--seed`` and
+``--workers`` are also accepted. Where neither detector errs, the script prints the
+rule-of-three bound, the BER below which both detectors lie with 95 % confidence
+(3 over the bit count).
 
-The results below were measured with ``python3 dv/model/accuracy.py --full`` (seed 1,
-2,000 channel draws or 32,000 vectors per point, 8 minutes on a shared 8-core machine).
-The channel draws are the first 2,000 of the operating-point study.
+The results below were measured with ``make accuracy`` (seed 1, 48,000 vectors per point,
+run as ``accuracy.py --full --workers 4``, 8 minutes on a shared 8-core machine). The
+channel draws are those of the operating-point study. The bit-true model includes the
+one-half correction of the final size reduction.
 
 .. list-table::
    :header-rows: 1
@@ -395,68 +399,74 @@ The channel draws are the first 2,000 of the operating-point study.
      - QRM-MLD M
      - bits
      - model errors
-     - model BER
      - QRM-MLD errors
+     - ratio
      - limit
      - result
    * - 4x4 QPSK 16 dB
      - 0.5
      - 8
-     - 256,000
+     - 384,000
      - 0
      - 0
-     - 0
+     - BER of both below 7.8e-6
      - 1.5
      - met
    * - 4x4 16QAM 21 dB
      - 0.5
      - 16
-     - 512,000
+     - 768,000
      - 0
      - 0
-     - 0
+     - BER of both below 3.9e-6
      - 1.5
      - met
    * - 4x4 64QAM 26 dB
      - 0.5
      - 64
-     - 768,000
+     - 1,152,000
      - 0
      - 0
-     - 0
+     - BER of both below 2.6e-6
      - 1.5
      - met
    * - 8x8 QPSK 13 dB
      - 0.5
      - 16
-     - 512,000
+     - 768,000
      - 0
      - 0
-     - 0
+     - BER of both below 3.9e-6
      - 4
      - met
    * - 8x8 16QAM 18 dB
      - 0.5
      - 64
-     - 1,024,000
+     - 1,536,000
      - 0
      - 0
-     - 0
+     - BER of both below 2.0e-6
      - 4
      - met
    * - 8x8 64QAM 23 dB
      - 4.0
      - 128
-     - 1,536,000
+     - 2,304,000
+     - 103
      - 0
-     - 0
-     - 0
+     - unbounded (model BER 4.5e-5)
      - 4
-     - met
+     - missed
 
-At these points both detectors make very few errors, so no point reaches 100 errors from
-both detectors and the ratio is not resolved anywhere. Every point is met only in the
-sense that neither detector erred in the bits that were run.
+At five points neither detector erred, so the ratio is not resolved there and only the
+bound above is known. At 8x8 64QAM 23 dB the target is missed. The 103 model errors fall
+in 4 REs of 2 channel draws (draws 2615 and 2627, with condition numbers of ``H`` of 135
+and 284), each of those REs losing 24 to 28 of its 48 bits. On the same draws the
+floating-point detector with the same ``M``, ``C`` and LLL, and QRM-MLD, make no error,
+and the bit-true model with fixed expansion makes the same errors. The loss therefore
+comes from the fixed-point arithmetic of the detector on ill-conditioned channels, and
+not from the choice of ``C``. The same draws give the same errors without the one-half
+correction.
 
 An earlier run, with the QR pivot floor at a diagonal of 2^-5, missed at 8x8 64QAM 23 dB
 with 62 model errors and none from QRM-MLD. The errors came from two channel draws that
