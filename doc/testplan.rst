@@ -35,10 +35,15 @@ The environment (``dv/top/tdm_top_env.py``) contains the following parts.
    * - progress watchdog
      - fails the test when no stream moves for 30,000 cycles while work is expected, and then
        reports ``STATUS``, the event counters and the performance counters.
+   * - cycle budget
+     - ``limit_cycles`` fails a test that runs past a fixed number of cycles, set per test.
 
 The expected LLRs come from ``tdm_model.bittrue``. The tightened flag (``tuser`` bit 2)
 depends on timing, so the scoreboard takes it from the output and has the model detect that
-RE with the tightened expansion constant. Every other flag is checked exactly. Unused
+RE with the tightened expansion constant. In the same way, it takes the recomputed flag of
+each PRB (``tuser`` bit 7) from the output, and the model reduces a recomputed PRB with the
+recompute swap cap of 16. The flag itself is still checked against the PRB that the test
+hit. Every other flag is checked exactly. Unused
 channel columns and the modulation codes of unused layers carry random values, which the
 block must ignore.
 
@@ -135,9 +140,21 @@ Tests
      - channel and samples at full scale with noise variance 0 and 1
      - saturation in every stage
      -
+   * - ``top_full_scale_1_4``, ``top_full_scale_5_8``
+     - full-scale channels and samples, half of the REs matched in sign to a channel column,
+       every modulation on 1 to 8 layers, noise variance 0 (1 for 256QAM), ``llr_scale``
+       255, LLL and adaptive expansion alternating. The model counts the values that it
+       saturates, and the test fails unless preprocessing, search and LLRs each saturate
+     - saturation in tdm_qr, the search stages and the LLR clip
+     -
    * - ``top_swap_cap``
      - 8x8 64QAM with delta 0.99 and swap caps 0, 1 and 2
      - ``capped`` flag and ``LLL_CAP`` count
+     -
+   * - ``top_t_overflow``
+     - 3 layers whose second column is 300 times the first. PRB 0 overflows ``T`` in a
+       size reduction and PRB 1 in the one-half correction, then a clean job
+     - ``capped`` flag from an overflow, ``LLL_OVERFLOW`` count, correction overflow
      -
    * - ``top_abort_held``
      - abort with and without flush while the output is held, then the next job
@@ -172,6 +189,22 @@ Tests
    * - ``top_parity_twice``
      - a second state-buffer hit on the recomputed PRB
      - recomputed and erased PRB
+     -
+   * - ``top_parity_heavy``
+     - a state-buffer hit on an 8x8 64QAM PRB that takes 67 swaps at delta 0.99 and cap 255,
+       against a clean run of the same data, then a job with pauses and backpressure
+     - recompute swap cap, ``LLL_CAP`` from the recompute, recovery figure
+     -
+   * - ``top_abort_recompute``
+     - an abort after tdm_qr has redone the hit PRB and before tdm_lll has finished it,
+       then the same data clean and a further job
+     - abort during a recompute, recovery figure
+     -
+   * - ``top_queue_ring_abort``
+     - 16 queued jobs (queue and ring full, ``QUEUE_FULL``), the first job started
+       (``RING_FULL``), an abort with flush, ``RING_FULL`` with 16 unread records, the
+       records read and a new job run
+     - queue and ring full with an abort, 15 flushed records ahead of the running one
      -
    * - ``top_abort_recovery``
      - abort before the first RE, in mid-PRB and with the input complete, and a rejected push,
@@ -232,8 +265,9 @@ finished PRB waited for a full state buffer gave 825 cycles per PRB, which was t
 the search rather than that of the preprocessing.
 
 The recovery figures below come from ``make test`` (the tests ``top_abort_recovery``,
-``top_descriptors``, ``top_framing_*``, ``top_parity_*``), each with the input of the
-affected job complete and the output not backpressured.
+``top_abort_recompute``, ``top_queue_ring_abort``, ``top_descriptors``,
+``top_framing_*``, ``top_parity_*``), each with the output not backpressured until the
+figure is taken.
 
 .. list-table::
    :header-rows: 1
@@ -262,13 +296,17 @@ affected job complete and the output not backpressured.
    * - state buffer parity hit
      - 573
      - added to the idle time
+   * - abort during a recompute
+     - 905
+     - from the abort write to ``STATUS.IDLE``
+   * - abort with the queue and ring full
+     - 665
+     - from the abort write to ``STATUS.IDLE``
 
-Not built yet
--------------
-
-* Abort during a recompute.
-* Queue full and status ring full in combination with an abort.
-* ``T`` overflow at the top level. It is tested in ``lll_unit``.
+``top_parity_heavy`` measured 3,414 cycles added to the idle time (6,072 cycles clean)
+on the RTL without the recompute swap cap, with the expected values of that RTL. The
+recompute there runs all 67 swaps again, which misses the limit of 2,000 cycles. The
+test itself expects the recompute cap and fails on that RTL.
 
 The accuracy sweep runs on the model alone (see the model document). ``top_random_init``
 runs the fixed-expansion test of one and two layers from random register and memory values,

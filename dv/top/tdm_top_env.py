@@ -487,6 +487,14 @@ class TopEnv:
                          f"with {len(self.scoreboard.queue)} REs still expected, STATUS {status}, "
                          f"event counts {events}, PRBs done by QR and LLL and REs out {busy}")
 
+    def limit_cycles(self, limit):
+        """Fail the test once it runs past a fixed number of cycles."""
+        async def watch():
+            while self.cycle <= limit:
+                await ClockCycles(self.dut.clk, 500)
+            raise CheckError(f"test still running after its budget of {limit} cycles")
+        cocotb.start_soon(watch())
+
     def idle_expected(self):
         return not self.scoreboard.queue and self.ch_source.empty() and self.re_source.empty()
 

@@ -1,13 +1,16 @@
 """Top-level corner cases."""
 
 import random
+import sys
+from collections import Counter
 
 import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles
 
 import tdm_regs as regs
-from tdm_model import bittrue
+from tdm_model import bittrue, reduction
+from tdm_model.job import Job
 from tdm_top_env import RE_PER_PRB, CheckError, JobStim, PrbData, make_stimulus, random_job, setup
 
 
@@ -69,6 +72,89 @@ async def test_full_scale(dut):
         dut._log.info("full scale, %d layers, LLL %d, nvar %d", layers, lll_en, nvar_q)
         await env.run_job(stim)
     await env.finish()
+
+
+def aligned_full_scale_prb(rng, nvar_q):
+    """Full-scale corners, with every second RE matched in sign to a channel column."""
+    prb = full_scale_prb(rng, nvar_q)
+    top = (1 << 15) - 1
+    for re_index in range(0, RE_PER_PRB, 2):
+        column = prb.H_q[:, (re_index // 2) % 8]
+        sign = 1 if re_index % 4 == 0 else -1
+        prb.y_q[re_index] = np.where(sign * column >= 0, top, -(1 << 15))
+    return prb
+
+
+SATURATION_GROUPS = {"QR": "preprocessing", "LLL": "preprocessing", "front end": "search",
+                     "search stage": "search", "LLR metric": "LLR", "LLR clip": "LLR"}
+
+
+def saturation_site(frame):
+    if frame.f_globals["__name__"].endswith("reduction"):
+        return "LLL"
+    names = {"qr": "QR", "rotate": "front end", "stage_batch": "search stage",
+             "llr_batch": "LLR metric"}
+    return names.get(frame.f_code.co_name, frame.f_code.co_name)
+
+
+def saturation_counts(job, prbs, cfg):
+    """Values that the model saturates, by the place where it does."""
+    counts = Counter()
+    originals = (bittrue.sat, bittrue.usat, reduction.sat)
+
+    def counting(function):
+        def wrapper(value, width):
+            result = function(value, width)
+            hits = int(np.count_nonzero(np.asarray(result) != np.asarray(value)))
+            if hits:
+                counts[saturation_site(sys._getframe(1))] += hits
+            return result
+        return wrapper
+
+    bittrue.sat, bittrue.usat, reduction.sat = (counting(function) for function in originals)
+    try:
+        for prb in prbs:
+            state = bittrue.prepare(prb.H_q, prb.nvar_q, job)
+            out, _, _, _ = bittrue.detect_batch(state, prb.y_q, job, cfg)
+            counts["LLR clip"] += int(np.count_nonzero(np.abs(out[:, :job.bits]) == cfg.llr_clip))
+    finally:
+        bittrue.sat, bittrue.usat, reduction.sat = originals
+    return counts
+
+
+async def run_full_scale_sweep(dut, seed, layer_counts):
+    env = await setup(dut, seed)
+    env.limit_cycles(400000)
+    generator = np.random.default_rng(seed)
+    groups = Counter()
+    for layers in layer_counts:
+        for mod in range(4):
+            # Every modulation at the largest scale, LLL and adaptive expansion alternating
+            job = Job(layers=layers, mods=(mod,) * 8, m=8, c=64, adaptive_en=mod % 2,
+                      lll_en=(layers + mod) % 2, delta=99, swap_cap=255, llr_scale=255,
+                      tag=10 * layers + mod, first_prb=8 * layers + mod, prb_count=1)
+            stim = JobStim(job=job, prbs=[aligned_full_scale_prb(generator, int(mod == 3))])
+            counts = saturation_counts(job, stim.prbs, env.cfg)
+            for site, hits in counts.items():
+                groups[SATURATION_GROUPS.get(site, site)] += hits
+            dut._log.info("full scale, %d layers, mod %d, LLL %d, nvar %d: model saturates %s",
+                          layers, mod, job.lll_en, stim.prbs[0].nvar_q, dict(counts))
+            await env.run_job(stim)
+    dut._log.info("saturated values in the model by unit: %s", dict(groups))
+    missing = [group for group in ("preprocessing", "search", "LLR") if not groups[group]]
+    if missing:
+        raise CheckError(f"no saturation in {missing} over the run")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_full_scale_layers_1_4(dut):
+    await run_full_scale_sweep(dut, 76, (1, 2, 3, 4))
+
+
+@cocotb.test()
+async def test_full_scale_layers_5_8(dut):
+    await run_full_scale_sweep(dut, 77, (5, 6, 7, 8))
 
 
 @cocotb.test()

@@ -1,0 +1,238 @@
+"""Top-level recovery tests around the LLL and the job queue."""
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles
+
+import tdm_regs as regs
+from tdm_model import bittrue, stimulus
+from tdm_model.job import Job
+from tdm_top_env import CheckError, make_stimulus, setup
+from test_top_errors import clear_events, read_events, report_recovery, timed_job
+
+# Exponential transmit correlation and stimulus seed of the PRB with the most swaps found
+# by the model (67 swaps at delta 0.99, 2,000 seeds searched over five correlations)
+HEAVY_RHO = 0.7
+HEAVY_SEED = 299
+HEAVY_SWAPS_MIN = 60
+
+
+def correlated_channel(rho):
+    def channel(rng, job):
+        H = stimulus.rayleigh_channel(rng, job.layers)
+        index = np.arange(job.layers)
+        transmit = rho ** np.abs(index[:, None] - index[None, :])
+        return H @ np.linalg.cholesky(transmit).T
+    return channel
+
+
+def heavy_job(tag, prb_count=2):
+    return Job(layers=8, mods=(2,) * 8, m=8, c=64, adaptive_en=1, lll_en=1, delta=99,
+               swap_cap=255, llr_scale=16, tag=tag, first_prb=100, prb_count=prb_count)
+
+
+def heavy_stimulus(tag, prb_count=2):
+    return make_stimulus(heavy_job(tag, prb_count), HEAVY_SEED, ebn0_db=23.0,
+                         channel=correlated_channel(HEAVY_RHO))
+
+
+def check_heavy(dut, stim):
+    # Confirm with the model that PRB 0 needs more swaps than a recompute allows
+    prb = stim.prbs[0]
+    full = bittrue.prepare(prb.H_q, prb.nvar_q, stim.job)
+    again = bittrue.prepare(prb.H_q, prb.nvar_q, stim.job, recomputed=True)
+    dut._log.info("model: PRB 0 takes %d swaps, %d when recomputed (capped %d)",
+                  full.swaps, again.swaps, again.capped)
+    if full.swaps < HEAVY_SWAPS_MIN or full.prb_capped:
+        raise CheckError(f"PRB 0 takes {full.swaps} swaps, capped {full.prb_capped}, "
+                         f"expected at least {HEAVY_SWAPS_MIN} and no cap")
+
+
+@cocotb.test()
+async def test_parity_heavy_lll(dut):
+    env = await setup(dut, 301, input_gaps=0.0, backpressure=0.0)
+    env.limit_cycles(200000)
+
+    # Time the clean job
+    reference_stim = heavy_stimulus(1)
+    check_heavy(dut, reference_stim)
+    reference = await timed_job(env, reference_stim)
+    dut._log.info("clean heavy job: idle after %d cycles", reference)
+
+    # Hit the state entry of PRB 0 and time the same data
+    await clear_events(env)
+    stim = heavy_stimulus(10)
+    stim.prbs[0].recomputed = True
+    await env.write(regs.INJECT, regs.INJECT_STATE_BUFFER)
+    cycles = await timed_job(env, stim)
+    events = await read_events(env)
+    dut._log.info("state parity on the heavy PRB: idle after %d cycles, events %s", cycles, events)
+    if events[regs.EV_PARITY_STATE] != 1:
+        raise CheckError(f"state parity hit: event counts {events}")
+    if events[regs.EV_LLL_CAP] != 1:
+        raise CheckError(f"LLL_CAP count {events[regs.EV_LLL_CAP]}, expected 1 for the "
+                         f"recompute cap")
+    report_recovery(env, "state parity on a 67-swap PRB", cycles - reference)
+
+    # Run the next job with pauses and backpressure
+    env.set_pauses(0.2, 0.3)
+    await env.run_job(make_stimulus(heavy_job(30, 1).with_(first_prb=7), 302, ebn0_db=23.0))
+    await env.finish()
+
+
+@cocotb.test()
+async def test_abort_during_recompute(dut):
+    env = await setup(dut, 303, input_gaps=0.0, backpressure=0.0)
+    env.limit_cycles(200000)
+    stim = heavy_stimulus(5)
+    check_heavy(dut, stim)
+    stim.prbs[0].recomputed = True
+
+    # Arm the state buffer and start the job
+    await clear_events(env)
+    await env.write(regs.PERF_CLEAR, 0)
+    await env.push(stim.job)
+    job_expect = env.expect(stim)
+    await env.write(regs.INJECT, regs.INJECT_STATE_BUFFER)
+    env.send(stim)
+
+    # Wait for the hit, then for tdm_qr to finish the recompute
+    start = env.cycle
+    while not await env.read(regs.event_count(regs.EV_PARITY_STATE)):
+        if env.cycle - start > 40000:
+            raise CheckError("no state parity hit within 40000 cycles")
+        await ClockCycles(dut.clk, 2)
+    qr_prbs = await env.read(regs.PERF_QR_PRBS)
+    lll_prbs = await env.read(regs.PERF_LLL_PRBS)
+    dut._log.info("state parity hit at cycle %d, tdm_qr %d PRBs, tdm_lll %d PRBs",
+                  env.cycle, qr_prbs, lll_prbs)
+    while await env.read(regs.PERF_QR_PRBS) == qr_prbs:
+        if env.cycle - start > 40000:
+            raise CheckError("tdm_qr did not finish the recompute")
+    before = await env.read(regs.PERF_LLL_PRBS)
+
+    # Abort while tdm_lll reduces the recomputed PRB
+    job_expect.aborted = True
+    abort_cycle = env.cycle
+    await env.write(regs.CONTROL, regs.CONTROL_ABORT)
+    after = await env.read(regs.PERF_LLL_PRBS)
+    dut._log.info("abort at cycle %d, tdm_lll PRBs %d before and %d after the write",
+                  abort_cycle, before, after)
+    if before != lll_prbs:
+        raise CheckError(f"tdm_lll finished a PRB ({lll_prbs} to {before}) before the abort, "
+                         f"so the abort missed the recompute")
+    await env.wait_idle()
+    cycles = env.cycle - abort_cycle
+    await env.check_record(job_expect)
+    dut._log.info("abort during the recompute: idle after %d cycles, %d REs left, %d erased",
+                  cycles, job_expect.seen, job_expect.erased_seen)
+    report_recovery(env, "abort during a recompute", cycles)
+    env.ch_source.clear()
+    env.re_source.clear()
+    await ClockCycles(dut.clk, 10)
+
+    # Run the same data clean, then another job, both bit-exact
+    env.set_pauses(0.2, 0.3)
+    await env.run_job(heavy_stimulus(6))
+    await env.run_job(make_stimulus(heavy_job(7, 1).with_(first_prb=3), 304, ebn0_db=23.0))
+    await env.finish()
+
+
+def small_job(tag, first_prb):
+    return Job(layers=2, mods=(1, 2) + (0,) * 6, m=4, c=32, tag=tag, first_prb=first_prb,
+               prb_count=2)
+
+
+@cocotb.test()
+async def test_queue_ring_full_abort(dut):
+    env = await setup(dut, 305, input_gaps=0.0, backpressure=0.0)
+    env.limit_cycles(300000)
+
+    # Fill the queue, which reserves every ring slot
+    stims = []
+    for index in range(16):
+        job = small_job(140 + index, 2 * index)
+        await env.push(job)
+        stims.append(make_stimulus(job, 30500 + index, ebn0_db=20.0))
+    status = await env.status()
+    dut._log.info("16 jobs pushed: %s", status)
+    if status["queued"] != 16:
+        raise CheckError(f"STATUS after 16 pushes: {status}")
+    await env.push(small_job(200, 0), expect_reason=regs.REJ_QUEUE_FULL)
+
+    # Start the first job, so the queue has room but the ring is still full
+    expects = [env.expect(stims[0])]
+    expects += [env.expect(stim, res=set()) for stim in stims[1:]]
+    env.send(stims[0])
+    while env.scoreboard.checked < 40:
+        await ClockCycles(dut.clk, 10)
+    await env.push(small_job(201, 0), expect_reason=regs.REJ_RING_FULL)
+    status = await env.status()
+    dut._log.info("first job running: %s, push rejected with RING_FULL", status)
+
+    # Abort and flush while both are full
+    for job_expect in expects:
+        job_expect.aborted = True
+    start = env.cycle
+    await env.write(regs.CONTROL, regs.CONTROL_ABORT | regs.CONTROL_FLUSH)
+    await env.wait_idle()
+    cycles = env.cycle - start
+    dut._log.info("abort with flush: idle after %d cycles", cycles)
+    report_recovery(env, "abort with the queue and ring full", cycles)
+    status = await env.status()
+    if status["records"] != 16 or status["queued"] or status["running"]:
+        raise CheckError(f"STATUS after the abort: {status}")
+    await env.push(small_job(202, 0), expect_reason=regs.REJ_RING_FULL)
+
+    # Read the flushed records in queue order, then the running job's record
+    env.ch_source.clear()
+    env.re_source.clear()
+    for job_expect in expects[1:] + expects[:1]:
+        await env.check_record(job_expect)
+    dut._log.info("records read after %d cycles, %d REs of the first job left",
+                  env.cycle - start, expects[0].seen)
+
+    # Run a new job bit-exact with pauses and backpressure
+    env.set_pauses(0.1, 0.3)
+    job = small_job(203, 100).with_(layers=4, mods=(3, 2, 1, 0) + (0,) * 4, lll_en=1, adaptive_en=1)
+    await env.run_job(make_stimulus(job, 30599, ebn0_db=24.0))
+    await env.finish()
+
+
+def overflow_channel(rng, job):
+    # Column 1 is 300 times column 0 plus a trace of noise, so T needs entries past 127
+    H = stimulus.rayleigh_channel(rng, job.layers) / 64
+    H[:, 1] = 300 * H[:, 0] + 1e-4 * (rng.standard_normal(8) + 1j * rng.standard_normal(8))
+    return H
+
+
+@cocotb.test()
+async def test_t_overflow(dut):
+    env = await setup(dut, 307, input_gaps=0.2, backpressure=0.3)
+    env.limit_cycles(200000)
+    await clear_events(env)
+    job = Job(layers=3, mods=(0, 1, 0) + (0,) * 5, m=8, c=64, adaptive_en=1, lll_en=1, delta=99,
+              swap_cap=255, llr_scale=32, tag=21, first_prb=60, prb_count=2)
+    stim = make_stimulus(job, 3071, ebn0_db=40.0, channel=overflow_channel)
+
+    # Check with the model that PRB 0 overflows in a size reduction and PRB 1 in the
+    # one-half correction that follows one
+    states = [bittrue.prepare(prb.H_q, prb.nvar_q, job) for prb in stim.prbs]
+    for number, state in enumerate(states):
+        dut._log.info("model: PRB %d overflow %d after %d swaps, steps %s", number,
+                      state.overflow, state.swaps, state.trace)
+    steps = [state.trace[-1][0] if state.trace else "" for state in states]
+    if steps != ["SR overflow", "correction overflow"]:
+        raise CheckError(f"the model's last steps are {steps}")
+    await env.run_job(stim)
+    events = await read_events(env)
+    dut._log.info("events after the overflow job: %s", events)
+    if events[regs.EV_LLL_OVERFLOW] != len(states):
+        raise CheckError(f"LLL_OVERFLOW count {events[regs.EV_LLL_OVERFLOW]}, expected {len(states)}")
+
+    # Run the next job bit-exact
+    env.set_pauses(0.2, 0.3)
+    follow = Job(layers=4, mods=(2,) * 8, m=8, c=64, adaptive_en=1, lll_en=1, delta=99,
+                 swap_cap=255, llr_scale=16, tag=22, first_prb=61, prb_count=1)
+    await env.run_job(make_stimulus(follow, 3072, ebn0_db=23.0))
+    await env.finish()
