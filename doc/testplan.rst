@@ -303,11 +303,6 @@ figure is taken.
      - 665
      - from the abort write to ``STATUS.IDLE``
 
-``top_parity_heavy`` measured 3,414 cycles added to the idle time (6,072 cycles clean)
-on the RTL without the recompute swap cap, with the expected values of that RTL. The
-recompute there runs all 67 swaps again, which misses the limit of 2,000 cycles. The
-test itself expects the recompute cap and fails on that RTL.
-
 The accuracy sweep runs on the model alone (see the model document). ``top_random_init``
 runs the fixed-expansion test of one and two layers from random register and memory values,
 through the simulator's two-state mode, and the coverage document describes the Verilator
