@@ -11,7 +11,7 @@ from tdm_top_env import CheckError, make_stimulus, setup
 from test_top_errors import clear_events, read_events, report_recovery, timed_job
 
 # Exponential transmit correlation and stimulus seed of the PRB with the most swaps found
-# by the model (67 swaps at delta 0.99, 2,000 seeds searched over five correlations)
+# by the model (67 swaps at delta 0.99, 7,000 draws searched over nine correlations)
 HEAVY_RHO = 0.7
 HEAVY_SEED = 299
 HEAVY_SWAPS_MIN = 60
