@@ -28,6 +28,11 @@ module tdm_rsqrt #(
   localparam int unsigned PD_W = MANT_W + DIFF_W + 1;
   localparam int unsigned W_W = PW_W - 14;
   localparam int unsigned Y_W = PD_W - 16;
+  localparam int unsigned HALF_W = MANT_W / 2;
+  localparam int unsigned SQ_PART_W = MANT_W + HALF_W;
+  localparam int unsigned PW_PART_W = NORM_W + HALF_W;
+  localparam int unsigned PD_PART_W = DIFF_W + HALF_W + 1;
+  localparam int unsigned STEP_STAGES = 6;
   localparam int unsigned ROM_INDEX_W = 6;
   localparam int unsigned ROM_FIRST = 16;
   localparam logic [MANT_W-1:0] MANT_LOW = MANT_W'(1 << 14);
@@ -36,6 +41,8 @@ module tdm_rsqrt #(
   localparam logic [SQ_W-1:0] SQ_ROUND = 1 << 14;
   localparam logic [PW_W-1:0] W_ROUND = 1 << 13;
   localparam logic signed [PD_W-1:0] Y_ROUND = PD_W'(1 << 15);
+
+  typedef logic signed [PD_PART_W-1:0] scaled_part_t;
 
   if (IN_W > 48 || IN_W < 2 || (IN_W % 2) != 0) begin : g_bad_width
     $error("tdm_rsqrt takes an even input width from 2 to 48, not %0d", IN_W);
@@ -46,10 +53,6 @@ module tdm_rsqrt #(
   logic [  IN_W-1:0] norm_value;
   logic [ EXP_W-1:0] norm_exp;
   logic [ TAG_W-1:0] norm_tag;
-  logic              seed_valid;
-  logic [NORM_W-1:0] seed_norm;
-  logic [ EXP_W-1:0] seed_exp;
-  logic [ TAG_W-1:0] seed_tag;
   logic [POS_W-1:0] lead;
   logic [NORM_W-1:0] shifted;
   logic [ROM_INDEX_W-1:0] rom_index;
@@ -87,7 +90,7 @@ module tdm_rsqrt #(
     norm_tag <= in_tag;
   end
 
-  // Shift to u16.14 in [1, 4)
+  // Shift to u16.14 in [1, 4) and look up the seed
   always_comb begin
     if (2 * int'(norm_exp) >= NORM_FRAC) begin
       shifted = NORM_W'(norm_value >> (2 * int'(norm_exp) - NORM_FRAC));
@@ -96,22 +99,7 @@ module tdm_rsqrt #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      seed_valid <= 1'b0;
-    end else begin
-      seed_valid <= norm_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    seed_norm <= shifted;
-    seed_exp <= norm_exp;
-    seed_tag <= norm_tag;
-  end
-
-  // Look up the seed
-  assign rom_index = seed_norm[NORM_W-1-:ROM_INDEX_W] - ROM_INDEX_W'(ROM_FIRST);
+  assign rom_index = shifted[NORM_W-1-:ROM_INDEX_W] - ROM_INDEX_W'(ROM_FIRST);
 
   tdm_rsqrt_rom u_rom (
     .index(rom_index),
@@ -122,27 +110,30 @@ module tdm_rsqrt #(
     if (!rst_n) begin
       step_valid[0] <= 1'b0;
     end else begin
-      step_valid[0] <= seed_valid;
+      step_valid[0] <= norm_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     step_y[0] <= rom_value;
-    step_norm[0] <= seed_norm;
-    step_exp[0] <= seed_exp;
-    step_tag[0] <= seed_tag;
+    step_norm[0] <= shifted;
+    step_exp[0] <= norm_exp;
+    step_tag[0] <= norm_tag;
   end
 
-  // Newton steps
+  // Newton steps, each product split in two partial products that the next stage sums
   for (genvar step = 0; step < STEPS; step++) begin : g_step
-    logic [3:0] valid;
-    logic [2:0][MANT_W-1:0] y;
-    logic [3:0][NORM_W-1:0] norm;
-    logic [3:0][EXP_W-1:0] exp;
-    logic [3:0][TAG_W-1:0] tag;
+    logic [STEP_STAGES-2:0] valid;
+    logic [STEP_STAGES-3:0][MANT_W-1:0] y;
+    logic [STEP_STAGES-2:0][NORM_W-1:0] norm;
+    logic [STEP_STAGES-2:0][EXP_W-1:0] exp;
+    logic [STEP_STAGES-2:0][TAG_W-1:0] tag;
+    logic [1:0][SQ_PART_W-1:0] square_part;
     logic [MANT_W-1:0] square;
-    logic [W_W-1:0] weighted;
+    logic [1:0][PW_PART_W-1:0] weighted_part;
     logic signed [DIFF_W-1:0] diff;
+    scaled_part_t [1:0] scaled_part;
+    logic signed [PD_W-1:0] scaled_sum;
     logic signed [Y_W-1:0] next_y;
 
     // Carry the operands along
@@ -150,43 +141,55 @@ module tdm_rsqrt #(
       if (!rst_n) begin
         valid <= '0;
       end else begin
-        valid <= {valid[2:0], step_valid[step]};
+        valid <= {valid[STEP_STAGES-3:0], step_valid[step]};
       end
     end
 
     always_ff @(posedge clk) begin
-      y <= {y[1:0], step_y[step]};
-      norm <= {norm[2:0], step_norm[step]};
-      exp <= {exp[2:0], step_exp[step]};
-      tag <= {tag[2:0], step_tag[step]};
+      y <= {y[STEP_STAGES-4:0], step_y[step]};
+      norm <= {norm[STEP_STAGES-3:0], step_norm[step]};
+      exp <= {exp[STEP_STAGES-3:0], step_exp[step]};
+      tag <= {tag[STEP_STAGES-3:0], step_tag[step]};
     end
 
     // Square the estimate
     always_ff @(posedge clk) begin
-      square <= MANT_W'((SQ_W'(step_y[step]) * SQ_W'(step_y[step]) + SQ_ROUND) >> 15);
+      square_part[0] <= SQ_PART_W'(step_y[step]) * SQ_PART_W'(step_y[step][HALF_W-1:0]);
+      square_part[1] <= SQ_PART_W'(step_y[step]) * SQ_PART_W'(step_y[step][MANT_W-1:HALF_W]);
+    end
+
+    always_ff @(posedge clk) begin
+      square <= MANT_W'(((SQ_W'(square_part[1]) << HALF_W) + SQ_W'(square_part[0]) + SQ_ROUND) >> 15);
     end
 
     // Weight by the input
     always_ff @(posedge clk) begin
-      weighted <= W_W'((PW_W'(norm[0]) * PW_W'(square) + W_ROUND) >> 14);
+      weighted_part[0] <= PW_PART_W'(norm[1]) * PW_PART_W'(square[HALF_W-1:0]);
+      weighted_part[1] <= PW_PART_W'(norm[1]) * PW_PART_W'(square[MANT_W-1:HALF_W]);
     end
 
     // Form 3 - x y^2
     always_ff @(posedge clk) begin
-      diff <= THREE_HALVES - signed'(DIFF_W'(weighted));
+      diff <= THREE_HALVES
+              - signed'(DIFF_W'(W_W'(((PW_W'(weighted_part[1]) << HALF_W) + PW_W'(weighted_part[0]) + W_ROUND)
+                                     >> 14)));
     end
 
     // Scale the estimate
     always_ff @(posedge clk) begin
-      next_y <= Y_W'((signed'(PD_W'(y[2])) * PD_W'(diff) + Y_ROUND) >>> 16);
+      scaled_part[0] <= PD_PART_W'(diff) * signed'(PD_PART_W'(y[STEP_STAGES-3][HALF_W-1:0]));
+      scaled_part[1] <= PD_PART_W'(diff) * signed'(PD_PART_W'(y[STEP_STAGES-3][MANT_W-1:HALF_W]));
     end
 
-    // Clamp to [2^14, 2^15]
+    // Round and clamp to [2^14, 2^15]
+    assign scaled_sum = (PD_W'(scaled_part[1]) <<< HALF_W) + PD_W'(scaled_part[0]) + Y_ROUND;
+    assign next_y = Y_W'(scaled_sum >>> 16);
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         step_valid[step+1] <= 1'b0;
       end else begin
-        step_valid[step+1] <= valid[3];
+        step_valid[step+1] <= valid[STEP_STAGES-2];
       end
     end
 
@@ -198,9 +201,9 @@ module tdm_rsqrt #(
       end else begin
         step_y[step+1] <= MANT_W'(next_y);
       end
-      step_norm[step+1] <= norm[3];
-      step_exp[step+1] <= exp[3];
-      step_tag[step+1] <= tag[3];
+      step_norm[step+1] <= norm[STEP_STAGES-2];
+      step_exp[step+1] <= exp[STEP_STAGES-2];
+      step_tag[step+1] <= tag[STEP_STAGES-2];
     end
   end
 

@@ -9,7 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 IN_W = 48
-LATENCY = 13
+LATENCY = 14
 
 
 def seed_table():
