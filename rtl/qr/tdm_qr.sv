@@ -28,6 +28,10 @@ module tdm_qr
   localparam int unsigned LIST_DEPTH = 4;
   localparam int unsigned LIST_W = $clog2(LIST_DEPTH);
   localparam int unsigned LIST_COUNT_W = $clog2(LIST_DEPTH + 1);
+  localparam int unsigned SPLIT_W = RCP_MANT_W / 2;
+  localparam int unsigned UNIT_PART_W = VAL_W + SPLIT_W + 1;
+  localparam int unsigned DIAG_PART_W = ROOT_NORM_W + SPLIT_W;
+  localparam int unsigned MANT_COPIES = 4;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -37,6 +41,7 @@ module tdm_qr
     ST_PIVOT,
     ST_ROOT,
     ST_UNIT,
+    ST_SUM,
     ST_ROUND,
     ST_ISSUE,
     ST_SETTLE,
@@ -47,6 +52,10 @@ module tdm_qr
   typedef tdm_cval_t [NUM_ANT-1:0] half_t;
   typedef logic signed [UNIT_PROD_W-1:0] unit_product_t;
   typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [UNIT_PART_W-1:0] unit_part_t;
+  typedef unit_part_t [1:0] unit_pair_t;
+  typedef logic [DIAG_PART_W-1:0] diag_part_t;
+  typedef diag_part_t [1:0] diag_pair_t;
 
   function automatic logic signed [VAL_W-1:0] clamp(input acc_t value);
     if (value > ACC_W'((1 << (VAL_W - 1)) - 1)) begin
@@ -68,6 +77,13 @@ module tdm_qr
       return VAL_W'(-(1 << (VAL_W - 1)));
     end
     return VAL_W'(shifted);
+  endfunction
+
+  // Split the root, so that each product is two narrow ones summed in the next stage
+  function automatic unit_pair_t split_unit(input logic signed [VAL_W-1:0] value,
+                                            input logic [RCP_MANT_W-1:0] mant);
+    split_unit[0] = unit_part_t'(value) * unit_part_t'({1'b0, mant[SPLIT_W-1:0]});
+    split_unit[1] = unit_part_t'(value) * unit_part_t'({1'b0, mant[RCP_MANT_W-1:SPLIT_W]});
   endfunction
 
   // Stream views
@@ -106,9 +122,11 @@ module tdm_qr
   logic [NORM_W-1:0] best_value;
   logic best_low;
   column_t pivot_column;
-  logic [RCP_MANT_W-1:0] root_mant;
+  logic [MANT_COPIES-1:0][RCP_MANT_W-1:0] root_mant;
   logic [ROOT_EXP_W-1:0] root_exp;
   logic [ROOT_NORM_W-1:0] root_norm;
+  unit_pair_t [ROWS-1:0][1:0] unit_part;
+  diag_pair_t diag_part;
   unit_product_t [ROWS-1:0][1:0] unit_product;
   logic [DIAG_PROD_W-1:0] diag_product;
   column_t unit;
@@ -359,6 +377,9 @@ module tdm_qr
             end
           end
           ST_UNIT: begin
+            state <= ST_SUM;
+          end
+          ST_SUM: begin
             state <= ST_ROUND;
           end
           ST_ROUND: begin
@@ -531,20 +552,32 @@ module tdm_qr
       pivot_column <= {noise_rows[best_col], antenna_rows[best_col]};
     end
     if (state == ST_ROOT && root_out_valid && root_out_tag) begin
-      root_mant <= root_out_mant;
+      root_mant <= {MANT_COPIES{root_out_mant}};
       root_exp <= root_out_exp;
       root_norm <= root_out_norm;
     end
   end
 
-  // Scale the pivot column
+  // Scale the pivot column, each root copy serving a group of rows
   always_ff @(posedge clk) begin
-    if (state == ST_UNIT) begin
+    for (int row = 0; row < ROWS; row++) begin
+      unit_part[row][0] <= split_unit(pivot_column[row].re, root_mant[row/(ROWS/MANT_COPIES)]);
+      unit_part[row][1] <= split_unit(pivot_column[row].im, root_mant[row/(ROWS/MANT_COPIES)]);
+    end
+    diag_part[0] <= DIAG_PART_W'(root_norm) * DIAG_PART_W'(root_mant[0][SPLIT_W-1:0]);
+    diag_part[1] <= DIAG_PART_W'(root_norm) * DIAG_PART_W'(root_mant[0][RCP_MANT_W-1:SPLIT_W]);
+  end
+
+  // Sum the partial products
+  always_ff @(posedge clk) begin
+    if (state == ST_SUM) begin
       for (int row = 0; row < ROWS; row++) begin
-        unit_product[row][0] <= unit_product_t'(pivot_column[row].re) * unit_product_t'({1'b0, root_mant});
-        unit_product[row][1] <= unit_product_t'(pivot_column[row].im) * unit_product_t'({1'b0, root_mant});
+        for (int part = 0; part < 2; part++) begin
+          unit_product[row][part] <= (unit_product_t'(unit_part[row][part][1]) <<< SPLIT_W)
+                                     + unit_product_t'(unit_part[row][part][0]);
+        end
       end
-      diag_product <= DIAG_PROD_W'(root_norm) * DIAG_PROD_W'(root_mant);
+      diag_product <= (DIAG_PROD_W'(diag_part[1]) << SPLIT_W) + DIAG_PROD_W'(diag_part[0]);
     end
   end
 
@@ -567,7 +600,7 @@ module tdm_qr
         qh_work[step][ant].im <= -round_unit(unit_product[ant][1], root_exp);
       end
       diag[step] <= diag_value;
-      rcp[step].mant <= root_mant;
+      rcp[step].mant <= root_mant[0];
       rcp[step].shift <= RCP_SHIFT_W'(int'(root_exp) - RCP_BIAS);
     end
   end

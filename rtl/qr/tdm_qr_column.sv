@@ -38,11 +38,13 @@ module tdm_qr_column
   localparam int unsigned UPD_SHIFT = 14;
   localparam int unsigned UPD_W = PROD_W + 2 - UPD_SHIFT;
   localparam int unsigned NEW_W = UPD_W + 1;
-  localparam int unsigned SQ_W = PROD_W - 1;
   localparam int unsigned SQ_TERMS = 2 * ROWS;
   localparam int unsigned SQ_LEVELS = $clog2(SQ_TERMS);
   localparam logic signed [DOT_W-1:0] R_ROUND = DOT_W'(1 << (R_SHIFT - 1));
   localparam logic signed [PROD_W:0] UPD_ROUND = 1 << (UPD_SHIFT - 1);
+  localparam int unsigned SPLIT_W = VAL_W / 2;
+  localparam int unsigned PART_W = VAL_W + SPLIT_W + 1;
+  localparam int unsigned GROUPS = 4;
 
   // Stage valid bits, from the issue register to the norm
   localparam int unsigned STAGES = 17;
@@ -56,10 +58,11 @@ module tdm_qr_column
     $error("column pipeline has %0d stages, expected %0d", ST_NORM + 1, STAGES);
   end
 
-  typedef logic signed [PROD_W-1:0] product_t;
   typedef logic signed [PROD_W:0] pair_t;
   typedef logic signed [DOT_W-1:0] dot_t;
   typedef logic signed [UPD_W-1:0] correction_t;
+  typedef logic signed [PART_W-1:0] part_t;
+  typedef part_t [1:0] part_pair_t;
 
   function automatic logic signed [VAL_W-1:0] clamp(input logic signed [NEW_W-1:0] value);
     if (value > NEW_W'((1 << (VAL_W - 1)) - 1)) begin
@@ -68,6 +71,17 @@ module tdm_qr_column
       return VAL_W'(-(1 << (VAL_W - 1)));
     end
     return VAL_W'(value);
+  endfunction
+
+  // Split the second operand, so that each product is two narrow ones summed in the next stage
+  function automatic part_pair_t split_product(input logic signed [VAL_W-1:0] first,
+                                               input logic signed [VAL_W-1:0] second);
+    split_product[0] = part_t'(first) * part_t'({1'b0, second[SPLIT_W-1:0]});
+    split_product[1] = part_t'(first) * part_t'(signed'(second[VAL_W-1:SPLIT_W]));
+  endfunction
+
+  function automatic dot_t join_parts(input part_pair_t parts);
+    return (dot_t'(parts[1]) <<< SPLIT_W) + dot_t'(parts[0]);
   endfunction
 
   logic [STAGES-1:0] valid;
@@ -95,32 +109,36 @@ module tdm_qr_column
 
   assign busy = |valid;
 
-  // Register the issued column
+  // Register the issued column, and copy q for each group of multipliers
   tdm_cval_t [ROWS-1:0] column;
+  tdm_cval_t [ROWS-1:0] unit_dot;
+  tdm_cval_t [ROWS-1:0] unit_update;
 
   always_ff @(posedge clk) begin
     column <= issue_data;
+    unit_dot <= unit;
+    unit_update <= unit;
   end
 
-  // Products of conj(q) and the column
-  product_t [ROWS-1:0][3:0] dot_product;
+  // Partial products of conj(q) and the column
+  part_pair_t [ROWS-1:0][3:0] dot_part;
 
   for (genvar row = 0; row < ROWS; row++) begin : g_dot
     always_ff @(posedge clk) begin
-      dot_product[row][0] <= PROD_W'(unit[row].re) * PROD_W'(column[row].re);
-      dot_product[row][1] <= PROD_W'(unit[row].im) * PROD_W'(column[row].im);
-      dot_product[row][2] <= PROD_W'(unit[row].re) * PROD_W'(column[row].im);
-      dot_product[row][3] <= PROD_W'(unit[row].im) * PROD_W'(column[row].re);
+      dot_part[row][0] <= split_product(unit_dot[row].re, column[row].re);
+      dot_part[row][1] <= split_product(unit_dot[row].im, column[row].im);
+      dot_part[row][2] <= split_product(unit_dot[row].re, column[row].im);
+      dot_part[row][3] <= split_product(unit_dot[row].im, column[row].re);
     end
   end
 
-  // Sum the rows, one adder level a stage
+  // Sum the parts, then the rows, one adder level a stage
   dot_t [DOT_LEVELS:0][ROWS-1:0][1:0] dot_sum;
 
   always_ff @(posedge clk) begin
     for (int row = 0; row < ROWS; row++) begin
-      dot_sum[0][row][0] <= dot_t'(dot_product[row][0]) + dot_t'(dot_product[row][1]);
-      dot_sum[0][row][1] <= dot_t'(dot_product[row][2]) - dot_t'(dot_product[row][3]);
+      dot_sum[0][row][0] <= join_parts(dot_part[row][0]) + join_parts(dot_part[row][1]);
+      dot_sum[0][row][1] <= join_parts(dot_part[row][2]) - join_parts(dot_part[row][3]);
     end
   end
 
@@ -136,29 +154,33 @@ module tdm_qr_column
     end
   end
 
-  // Round and saturate the projection
-  tdm_cval_t r_reg;
+  // Round and saturate the projection, one copy per group of rows
+  tdm_cval_t [GROUPS-1:0] r_reg;
 
   always_ff @(posedge clk) begin
-    r_reg.re <= clamp(NEW_W'((dot_sum[DOT_LEVELS][0][0] + R_ROUND) >>> R_SHIFT));
-    r_reg.im <= clamp(NEW_W'((dot_sum[DOT_LEVELS][0][1] + R_ROUND) >>> R_SHIFT));
+    for (int group = 0; group < GROUPS; group++) begin
+      r_reg[group].re <= clamp(NEW_W'((dot_sum[DOT_LEVELS][0][0] + R_ROUND) >>> R_SHIFT));
+      r_reg[group].im <= clamp(NEW_W'((dot_sum[DOT_LEVELS][0][1] + R_ROUND) >>> R_SHIFT));
+    end
   end
 
   assign r_valid = valid[ST_R];
   assign r_col = col[ST_R];
-  assign r_value = r_reg;
+  assign r_value = r_reg[0];
   assign update_col = col[ST_R];
 
-  // Products of q and the projection, with the column read again
-  product_t [ROWS-1:0][3:0] update_product;
+  // Partial products of q and the projection, with the column read again
+  part_pair_t [ROWS-1:0][3:0] update_part;
   tdm_cval_t [ROWS-1:0] update_column;
 
   for (genvar row = 0; row < ROWS; row++) begin : g_update
+    localparam int unsigned GROUP = row / (ROWS / GROUPS);
+
     always_ff @(posedge clk) begin
-      update_product[row][0] <= PROD_W'(unit[row].re) * PROD_W'(r_reg.re);
-      update_product[row][1] <= PROD_W'(unit[row].im) * PROD_W'(r_reg.im);
-      update_product[row][2] <= PROD_W'(unit[row].re) * PROD_W'(r_reg.im);
-      update_product[row][3] <= PROD_W'(unit[row].im) * PROD_W'(r_reg.re);
+      update_part[row][0] <= split_product(unit_update[row].re, r_reg[GROUP].re);
+      update_part[row][1] <= split_product(unit_update[row].im, r_reg[GROUP].im);
+      update_part[row][2] <= split_product(unit_update[row].re, r_reg[GROUP].im);
+      update_part[row][3] <= split_product(unit_update[row].im, r_reg[GROUP].re);
     end
   end
 
@@ -172,9 +194,9 @@ module tdm_qr_column
 
   always_ff @(posedge clk) begin
     for (int row = 0; row < ROWS; row++) begin
-      correction[row][0] <= UPD_W'((pair_t'(update_product[row][0]) - pair_t'(update_product[row][1])
+      correction[row][0] <= UPD_W'((pair_t'(join_parts(update_part[row][0])) - pair_t'(join_parts(update_part[row][1]))
                                     + UPD_ROUND) >>> UPD_SHIFT);
-      correction[row][1] <= UPD_W'((pair_t'(update_product[row][2]) + pair_t'(update_product[row][3])
+      correction[row][1] <= UPD_W'((pair_t'(join_parts(update_part[row][2])) + pair_t'(join_parts(update_part[row][3]))
                                     + UPD_ROUND) >>> UPD_SHIFT);
     end
     round_column <= update_column;
@@ -198,17 +220,17 @@ module tdm_qr_column
   assign write_col = col[ST_WRITE];
   assign write_data = new_column;
 
-  // Squares of every part
-  logic [SQ_TERMS-1:0][SQ_W-1:0] square;
+  // Partial products of every square
+  part_pair_t [SQ_TERMS-1:0] square_part;
 
   for (genvar row = 0; row < ROWS; row++) begin : g_square
     always_ff @(posedge clk) begin
-      square[2*row] <= SQ_W'(PROD_W'(new_column[row].re) * PROD_W'(new_column[row].re));
-      square[2*row+1] <= SQ_W'(PROD_W'(new_column[row].im) * PROD_W'(new_column[row].im));
+      square_part[2*row] <= split_product(new_column[row].re, new_column[row].re);
+      square_part[2*row+1] <= split_product(new_column[row].im, new_column[row].im);
     end
   end
 
-  // Sum the squares, one adder level a stage
+  // Sum the parts, then the squares, one adder level a stage
   logic [SQ_LEVELS-1:0][SQ_TERMS/2-1:0][NORM_W-1:0] norm_sum;
 
   for (genvar level = 0; level < SQ_LEVELS; level++) begin : g_norm_tree
@@ -217,7 +239,7 @@ module tdm_qr_column
     if (level == 0) begin : g_first
       always_ff @(posedge clk) begin
         for (int term = 0; term < TERMS; term++) begin
-          norm_sum[0][term] <= NORM_W'(square[2*term]) + NORM_W'(square[2*term+1]);
+          norm_sum[0][term] <= NORM_W'(join_parts(square_part[2*term]) + join_parts(square_part[2*term+1]));
         end
       end
     end else begin : g_next

@@ -32,10 +32,15 @@ module tdm_qr_load
   localparam int unsigned PROD_W = IN_W + 17;
   localparam int unsigned SCALE_SHIFT = 14;
   localparam int unsigned SCALED_W = PROD_W - SCALE_SHIFT;
+  localparam int unsigned FACTOR_W = 16;
+  localparam int unsigned SPLIT_W = FACTOR_W / 2;
+  localparam int unsigned PART_W = IN_W + SPLIT_W + 1;
   localparam logic signed [PROD_W-1:0] SCALE_ROUND = PROD_W'(1 << (SCALE_SHIFT - 1));
 
   typedef logic signed [PROD_W-1:0] product_t;
   typedef logic signed [SCALED_W-1:0] scaled_t;
+  typedef logic signed [PART_W-1:0] part_t;
+  typedef part_t [1:0] part_pair_t;
 
   function automatic logic signed [VAL_W-1:0] clamp(input scaled_t value);
     if (value > SCALED_W'((1 << (VAL_W - 1)) - 1)) begin
@@ -44,6 +49,17 @@ module tdm_qr_load
       return VAL_W'(-(1 << (VAL_W - 1)));
     end
     return VAL_W'(value);
+  endfunction
+
+  // Split the scale, so that each product is two narrow ones summed in the next stage
+  function automatic part_pair_t split_product(input logic signed [IN_W-1:0] value,
+                                               input logic [FACTOR_W-1:0] scale);
+    split_product[0] = part_t'(value) * part_t'({1'b0, scale[SPLIT_W-1:0]});
+    split_product[1] = part_t'(value) * part_t'({1'b0, scale[FACTOR_W-1:SPLIT_W]});
+  endfunction
+
+  function automatic product_t join_parts(input part_pair_t parts);
+    return (product_t'(parts[1]) <<< SPLIT_W) + product_t'(parts[0]);
   endfunction
 
   // The noise variance is read first so that its square root overlaps the matrix
@@ -125,14 +141,15 @@ module tdm_qr_load
     end
   end
 
-  // Multiply by the layer scale
+  // Register each word with its scales
   logic accept;
-  logic scale_valid;
-  logic scale_last;
-  logic [ANT_W-1:0] scale_antenna;
-  logic [PAIR_W-1:0] scale_pair;
-  logic [1:0] scale_used;
-  product_t [3:0] scale_product;
+  logic hold_valid;
+  logic hold_last;
+  logic [ANT_W-1:0] hold_antenna;
+  logic [PAIR_W-1:0] hold_pair;
+  logic [1:0] hold_used;
+  tdm_c16_t [1:0] hold_sample;
+  logic [1:0][15:0] hold_factor;
   logic [LAYER_W-1:0] layers_reg;
   tdm_mod_e [MAX_LAYERS-1:0] mods_reg;
   logic [1:0][15:0] factor;
@@ -150,7 +167,7 @@ module tdm_qr_load
   assign sample = chan_rd.rdata;
   assign pair = receive_address[PAIR_W-1:0];
 
-  // Look up the scales of the next word ahead, so that the multiply starts from a register
+  // Look up the scales of the next word ahead, so that they wait in a register with the word
   logic [INDEX_W-1:0] next_index;
   logic [PAIR_W-1:0] next_pair;
   tdm_mod_e [MAX_LAYERS-1:0] next_mods;
@@ -166,13 +183,13 @@ module tdm_qr_load
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      scale_valid <= 1'b0;
-      scale_last <= 1'b0;
+      hold_valid <= 1'b0;
+      hold_last <= 1'b0;
       nvar_valid <= 1'b0;
       parity_error <= 1'b0;
     end else begin
-      scale_valid <= accept && receive_address != CH_ADDR_W'(NVAR_ADDR);
-      scale_last <= accept && receive_index == INDEX_W'(WORDS - 1);
+      hold_valid <= accept && receive_address != CH_ADDR_W'(NVAR_ADDR);
+      hold_last <= accept && receive_index == INDEX_W'(WORDS - 1);
       nvar_valid <= accept && receive_address == CH_ADDR_W'(NVAR_ADDR);
       parity_error <= accept && chan_rd.perr;
     end
@@ -180,17 +197,45 @@ module tdm_qr_load
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      scale_antenna <= receive_address[PAIR_W+:ANT_W];
-      scale_pair <= pair;
-      scale_used[0] <= {1'b0, pair, 1'b0} < (PAIR_W + 2)'(layers_reg);
-      scale_used[1] <= {1'b0, pair, 1'b1} < (PAIR_W + 2)'(layers_reg);
-      for (int part = 0; part < 2; part++) begin
-        scale_product[2*part] <= product_t'(sample[part].re) * product_t'({1'b0, factor[part]});
-        scale_product[2*part+1] <= product_t'(sample[part].im) * product_t'({1'b0, factor[part]});
-      end
+      hold_antenna <= receive_address[PAIR_W+:ANT_W];
+      hold_pair <= pair;
+      hold_used[0] <= {1'b0, pair, 1'b0} < (PAIR_W + 2)'(layers_reg);
+      hold_used[1] <= {1'b0, pair, 1'b1} < (PAIR_W + 2)'(layers_reg);
+      hold_sample <= sample;
+      hold_factor <= factor;
       if (receive_address == CH_ADDR_W'(NVAR_ADDR)) begin
         nvar <= chan_rd.rdata[NVAR_W-1:0];
       end
+    end
+  end
+
+  // Multiply by the layer scale in two partial products
+  logic scale_valid;
+  logic scale_last;
+  logic [ANT_W-1:0] scale_antenna;
+  logic [PAIR_W-1:0] scale_pair;
+  logic [1:0] scale_used;
+  part_pair_t [3:0] scale_part;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      scale_valid <= 1'b0;
+      scale_last <= 1'b0;
+    end else begin
+      scale_valid <= hold_valid;
+      scale_last <= hold_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_valid) begin
+      scale_antenna <= hold_antenna;
+      scale_pair <= hold_pair;
+      scale_used <= hold_used;
+    end
+    for (int part = 0; part < 2; part++) begin
+      scale_part[2*part] <= split_product(hold_sample[part].re, hold_factor[part]);
+      scale_part[2*part+1] <= split_product(hold_sample[part].im, hold_factor[part]);
     end
   end
 
@@ -211,8 +256,8 @@ module tdm_qr_load
       word_pair <= scale_pair;
       for (int part = 0; part < 2; part++) begin
         if (scale_used[part]) begin
-          word_data[part].re <= clamp(scaled_t'((scale_product[2*part] + SCALE_ROUND) >>> SCALE_SHIFT));
-          word_data[part].im <= clamp(scaled_t'((scale_product[2*part+1] + SCALE_ROUND) >>> SCALE_SHIFT));
+          word_data[part].re <= clamp(scaled_t'((join_parts(scale_part[2*part]) + SCALE_ROUND) >>> SCALE_SHIFT));
+          word_data[part].im <= clamp(scaled_t'((join_parts(scale_part[2*part+1]) + SCALE_ROUND) >>> SCALE_SHIFT));
         end else begin
           word_data[part] <= '0;
         end

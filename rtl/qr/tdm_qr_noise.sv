@@ -30,7 +30,11 @@ module tdm_qr_noise
   localparam int unsigned SCALE_SHIFT = 16;
   localparam int unsigned GAIN_BASE = 19;
   localparam logic [SCALED_W-1:0] SCALED_ROUND = 1 << (SCALE_SHIFT - 1);
-  localparam logic [2*RCP_MANT_W-1:0] SQUARE_ROUND = 1 << 14;
+  localparam int unsigned SQUARE_W = 2 * RCP_MANT_W;
+  localparam logic [SQUARE_W-1:0] SQUARE_ROUND = 1 << 14;
+  localparam int unsigned OPERAND_W = 16;
+  localparam int unsigned SPLIT_W = OPERAND_W / 2;
+  localparam int unsigned PART_W = OPERAND_W + SPLIT_W;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -39,15 +43,37 @@ module tdm_qr_noise
     ST_DONE
   } state_e;
 
+  typedef logic [PART_W-1:0] part_t;
+  typedef part_t [1:0] part_pair_t;
+
+  // Split the second operand, so that each product is two narrow ones summed in the next stage
+  function automatic part_pair_t split_product(input logic [OPERAND_W-1:0] first,
+                                               input logic [OPERAND_W-1:0] second);
+    split_product[0] = part_t'(first) * part_t'(second[SPLIT_W-1:0]);
+    split_product[1] = part_t'(first) * part_t'(second[OPERAND_W-1:SPLIT_W]);
+  endfunction
+
+  function automatic logic [SCALED_W-1:0] join_parts(input part_pair_t parts);
+    return (SCALED_W'(parts[1]) << SPLIT_W) + SCALED_W'(parts[0]);
+  endfunction
+
   state_e state;
-  logic [SIG_PROD_W-1:0] sig_product;
+  part_pair_t sig_part;
+  part_pair_t square_part;
   logic [RCP_MANT_W-1:0] square;
   logic [EXP_W-1:0] exp_reg;
   logic [SIG_W-1:0] sig;
   logic [LAYER_INDEX_W-1:0] index;
+  logic select_valid;
+  logic select_last;
+  logic [LAYER_INDEX_W-1:0] select_index;
+  logic [OPERAND_W-1:0] scale;
+  logic [OPERAND_W-1:0] scale_sq;
   logic scaled_valid;
   logic scaled_last;
   logic [LAYER_INDEX_W-1:0] scaled_index;
+  part_pair_t sig_scaled_part;
+  part_pair_t reg_scaled_part;
   logic [SCALED_W-1:0] sig_scaled;
   logic [SCALED_W-1:0] reg_scaled;
 
@@ -84,42 +110,63 @@ module tdm_qr_noise
 
   // Products of the root
   always_ff @(posedge clk) begin
+    sig_part <= split_product(nvar, mant);
+    square_part <= split_product(mant, mant);
     if (start) begin
-      sig_product <= SIG_PROD_W'(nvar) * SIG_PROD_W'(mant);
-      square <= RCP_MANT_W'(((2 * RCP_MANT_W)'(mant) * (2 * RCP_MANT_W)'(mant) + SQUARE_ROUND) >> 15);
       exp_reg <= exp;
     end
   end
 
-  // Round sigma and form the gain
+  // Round sigma and the squared root
   always_ff @(posedge clk) begin
     if (state == ST_SIGMA) begin
       if (nvar == '0) begin
         sig <= '0;
       end else begin
-        sig <= SIG_W'(((sig_product >> (9 + exp_reg)) + 1'b1) >> 1);
+        sig <= SIG_W'(((SIG_PROD_W'(join_parts(sig_part)) >> (9 + exp_reg)) + 1'b1) >> 1);
       end
+      square <= RCP_MANT_W'((SQUARE_W'(join_parts(square_part)) + SQUARE_ROUND) >> 15);
+    end
+  end
+
+  // Form the gain
+  always_ff @(posedge clk) begin
+    if (state == ST_ROWS && index == '0) begin
       gain.mant <= GAIN_MANT_W'(square) * GAIN_MANT_W'(llr_scale);
       gain.shift <= GAIN_SHIFT_W'(GAIN_BASE + 2 * int'(exp_reg));
     end
   end
 
-  // Scale sigma and the variance per layer
+  // Select the scales of each layer
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
+      select_valid <= 1'b0;
+      select_last <= 1'b0;
       scaled_valid <= 1'b0;
       scaled_last <= 1'b0;
     end else begin
-      scaled_valid <= (state == ST_ROWS);
-      scaled_last <= (state == ST_ROWS) && (index == LAYER_INDEX_W'(MAX_LAYERS - 1));
+      select_valid <= (state == ST_ROWS);
+      select_last <= (state == ST_ROWS) && (index == LAYER_INDEX_W'(MAX_LAYERS - 1));
+      scaled_valid <= select_valid;
+      scaled_last <= select_last;
     end
   end
 
   always_ff @(posedge clk) begin
-    sig_scaled <= SCALED_W'(sig) * SCALED_W'(mod_scale(mods[index])) + SCALED_ROUND;
-    reg_scaled <= SCALED_W'(nvar) * SCALED_W'(mod_scale_sq(mods[index])) + SCALED_ROUND;
-    scaled_index <= index;
+    scale <= mod_scale(mods[index]);
+    scale_sq <= mod_scale_sq(mods[index]);
+    select_index <= index;
   end
+
+  // Scale sigma and the variance per layer
+  always_ff @(posedge clk) begin
+    sig_scaled_part <= split_product(sig, scale);
+    reg_scaled_part <= split_product(nvar, scale_sq);
+    scaled_index <= select_index;
+  end
+
+  assign sig_scaled = join_parts(sig_scaled_part) + SCALED_ROUND;
+  assign reg_scaled = join_parts(reg_scaled_part) + SCALED_ROUND;
 
   // Write one noise row and one constant
   always_ff @(posedge clk) begin
