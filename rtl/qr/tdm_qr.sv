@@ -19,19 +19,10 @@ module tdm_qr
   localparam int unsigned ROOT_IN_W = 48;
   localparam int unsigned ROOT_EXP_W = $clog2(ROOT_IN_W / 2 + 1);
   localparam int unsigned ROOT_NORM_W = 16;
-  localparam int unsigned UNIT_PROD_W = VAL_W + RCP_MANT_W + 1;
-  localparam int unsigned DIAG_PROD_W = ROOT_NORM_W + RCP_MANT_W;
   localparam int unsigned ACC_W = VAL_W + 4;
-  localparam int unsigned RCP_BIAS = 14;
-  localparam int unsigned DIAG_BASE = 30;
   localparam logic [NORM_W-1:0] NORM_FLOOR = 1 << 10;
   localparam int unsigned LIST_DEPTH = 4;
-  localparam int unsigned LIST_W = $clog2(LIST_DEPTH);
   localparam int unsigned LIST_COUNT_W = $clog2(LIST_DEPTH + 1);
-  localparam int unsigned SPLIT_W = RCP_MANT_W / 2;
-  localparam int unsigned UNIT_PART_W = VAL_W + SPLIT_W + 1;
-  localparam int unsigned DIAG_PART_W = ROOT_NORM_W + SPLIT_W;
-  localparam int unsigned MANT_COPIES = 4;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -50,12 +41,7 @@ module tdm_qr
 
   typedef tdm_cval_t [ROWS-1:0] column_t;
   typedef tdm_cval_t [NUM_ANT-1:0] half_t;
-  typedef logic signed [UNIT_PROD_W-1:0] unit_product_t;
   typedef logic signed [ACC_W-1:0] acc_t;
-  typedef logic signed [UNIT_PART_W-1:0] unit_part_t;
-  typedef unit_part_t [1:0] unit_pair_t;
-  typedef logic [DIAG_PART_W-1:0] diag_part_t;
-  typedef diag_part_t [1:0] diag_pair_t;
 
   function automatic logic signed [VAL_W-1:0] clamp(input acc_t value);
     if (value > ACC_W'((1 << (VAL_W - 1)) - 1)) begin
@@ -64,26 +50,6 @@ module tdm_qr
       return VAL_W'(-(1 << (VAL_W - 1)));
     end
     return VAL_W'(value);
-  endfunction
-
-  function automatic logic signed [VAL_W-1:0] round_unit(input unit_product_t product,
-                                                         input logic [ROOT_EXP_W-1:0] exp);
-    unit_product_t shifted;
-    shifted = (product >>> (exp - ROOT_EXP_W'(2))) + unit_product_t'(1);
-    shifted = shifted >>> 1;
-    if (shifted > unit_product_t'((1 << (VAL_W - 1)) - 1)) begin
-      return VAL_W'((1 << (VAL_W - 1)) - 1);
-    end else if (shifted < -unit_product_t'(1 << (VAL_W - 1))) begin
-      return VAL_W'(-(1 << (VAL_W - 1)));
-    end
-    return VAL_W'(shifted);
-  endfunction
-
-  // Split the root, so that each product is two narrow ones summed in the next stage
-  function automatic unit_pair_t split_unit(input logic signed [VAL_W-1:0] value,
-                                            input logic [RCP_MANT_W-1:0] mant);
-    split_unit[0] = unit_part_t'(value) * unit_part_t'({1'b0, mant[SPLIT_W-1:0]});
-    split_unit[1] = unit_part_t'(value) * unit_part_t'({1'b0, mant[RCP_MANT_W-1:SPLIT_W]});
   endfunction
 
   // Stream views
@@ -121,15 +87,10 @@ module tdm_qr
   logic [NORM_W-1:0] best_norm;
   logic [NORM_W-1:0] best_value;
   logic best_low;
-  column_t pivot_column;
-  logic [MANT_COPIES-1:0][RCP_MANT_W-1:0] root_mant;
-  logic [ROOT_EXP_W-1:0] root_exp;
-  logic [ROOT_NORM_W-1:0] root_norm;
-  unit_pair_t [ROWS-1:0][1:0] unit_part;
-  diag_pair_t diag_part;
-  unit_product_t [ROWS-1:0][1:0] unit_product;
-  logic [DIAG_PROD_W-1:0] diag_product;
   column_t unit;
+  logic unit_ready;
+  logic [VAL_W-1:0] diag_value;
+  tdm_rcp_t rcp_value;
 
   // Results by step
   logic [MAX_LAYERS-1:0][VAL_W-1:0] diag;
@@ -143,19 +104,16 @@ module tdm_qr
   acc_t term_re;
   acc_t term_im;
 
-  // PRBs taken from prb_i whose entries are not committed yet, oldest first
-  tdm_prb_info_t list_info[LIST_DEPTH];
-  logic [LIST_DEPTH-1:0] list_dead;
-  logic [LIST_DEPTH-1:0] list_used;
-  logic [LIST_W-1:0] list_head;
-  logic [LIST_COUNT_W-1:0] list_count;
-  logic [LIST_COUNT_W-1:0] list_issued;
-  logic [LIST_W-1:0] list_next;
-  logic [LIST_W-1:0] list_tail;
-  logic [LIST_COUNT_W-1:0] list_pops;
+  // Replay list
+  tdm_prb_info_t list_info;
+  logic list_dead;
+  logic list_pending;
+  logic list_full;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic list_match;
+  logic [LIST_COUNT_W-1:0] list_count;
+  logic [LIST_COUNT_W-1:0] list_issued;
   /* verilator lint_on UNUSEDSIGNAL */
   logic list_push;
 
@@ -211,88 +169,50 @@ module tdm_qr
   logic column_busy;
 
   // Pick the next PRB, a recompute first, then the PRBs to redo, then new ones
-  assign list_next = list_head + LIST_W'(list_issued);
-  assign list_tail = list_head + LIST_W'(list_count);
   assign take_recompute = recompute_i.valid && recompute_i.ready;
-  assign take_replay = rst_n && (state == ST_IDLE) && !recompute_i.valid && (list_issued != list_count);
+  assign take_replay = rst_n && (state == ST_IDLE) && !recompute_i.valid && list_pending;
   assign take_new = prb_i.valid && prb_i.ready;
   assign take = take_recompute || take_replay || take_new;
   assign recompute_i.ready = rst_n && (state == ST_IDLE);
-  assign prb_i.ready = rst_n && (state == ST_IDLE) && !recompute_i.valid && (list_issued == list_count)
-                       && (list_count != LIST_COUNT_W'(LIST_DEPTH));
+  assign prb_i.ready = rst_n && (state == ST_IDLE) && !recompute_i.valid && !list_pending && !list_full;
 
   always_comb begin
     if (take_recompute) begin
       taken = recompute_data;
     end else if (take_replay) begin
-      taken = list_info[list_next];
+      taken = list_info;
     end else begin
       taken = prb_data;
     end
   end
 
-  assign taken_dead = ctl.ended[taken.job.seq] || (take_replay && list_dead[list_next]);
+  assign taken_dead = ctl.ended[taken.job.seq] || (take_replay && list_dead);
 
   // A recompute drops every result that has no state slot yet, here and in tdm_lll
   assign pre.flush = take_recompute;
   assign list_push = take_new && !ctl.ended[prb_data.job.seq];
 
-  // Leave the list on commit, or at the head once the job has ended
-  always_comb begin
-    logic [LIST_W-1:0] slot;
-    list_pops = '0;
-    list_match = 1'b0;
-    if (list_count != '0 && list_dead[list_head]) begin
-      list_pops = LIST_COUNT_W'(1);
-    end
-    for (int offset = LIST_DEPTH - 1; offset >= 0; offset--) begin
-      slot = list_head + LIST_W'(offset);
-      if (pre.commit && LIST_COUNT_W'(offset) < list_issued && list_info[slot].job.seq == pre.commit_seq
-          && list_info[slot].prb == pre.commit_prb) begin
-        list_pops = LIST_COUNT_W'(offset + 1);
-        list_match = 1'b1;
-      end
-    end
-  end
-
-  for (genvar slot = 0; slot < LIST_DEPTH; slot++) begin : g_list_used
-    logic [LIST_W-1:0] offset;
-    assign offset = LIST_W'(slot) - list_head;
-    assign list_used[slot] = (LIST_COUNT_W'(offset) < list_count);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      list_head <= '0;
-      list_count <= '0;
-      list_issued <= '0;
-      list_dead <= '0;
-    end else begin
-      list_head <= list_head + LIST_W'(list_pops);
-      list_count <= list_count - list_pops + LIST_COUNT_W'(list_push);
-
-      // A dead head may leave in the cycle it is taken again, so the take then counts for nothing
-      if (pre.flush || list_pops > list_issued) begin
-        list_issued <= '0;
-      end else begin
-        list_issued <= list_issued - list_pops + LIST_COUNT_W'(take_replay) + LIST_COUNT_W'(list_push);
-      end
-
-      for (int slot = 0; slot < LIST_DEPTH; slot++) begin
-        if (list_push && list_tail == LIST_W'(slot)) begin
-          list_dead[slot] <= 1'b0;
-        end else if (list_used[slot] && ctl.ended[list_info[slot].job.seq]) begin
-          list_dead[slot] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (list_push) begin
-      list_info[list_tail] <= prb_data;
-    end
-  end
+  tdm_qr_list #(
+    .LIST_DEPTH(LIST_DEPTH)
+  ) u_list (
+    .clk(clk),
+    .rst_n(rst_n),
+    .push(list_push),
+    .push_info(prb_data),
+    .replay(take_replay),
+    .flush(pre.flush),
+    .commit(pre.commit),
+    .commit_seq(pre.commit_seq),
+    .commit_prb(pre.commit_prb),
+    .ended(ctl.ended),
+    .next_info(list_info),
+    .next_dead(list_dead),
+    .pending(list_pending),
+    .full(list_full),
+    .match(list_match),
+    .count(list_count),
+    .issued(list_issued)
+  );
 
   // Give up on ended jobs, and step aside for a recompute
   assign abandon = (state != ST_IDLE) && (state != ST_DRAIN)
@@ -546,62 +466,43 @@ module tdm_qr
     end
   end
 
-  // Pivot column and its root
+  // Pivot column, its root, the unit column and the diagonal
+  tdm_qr_scale #(
+    .EXP_W(ROOT_EXP_W)
+  ) u_scale (
+    .clk(clk),
+    .pivot_load(state == ST_PIVOT),
+    .pivot_data({noise_rows[best_col], antenna_rows[best_col]}),
+    .root_load(state == ST_ROOT && root_out_valid && root_out_tag),
+    .root_mant(root_out_mant),
+    .root_exp(root_out_exp),
+    .root_norm(root_out_norm),
+    .sum(state == ST_SUM),
+    .round(state == ST_ROUND),
+    .unit(unit),
+    .diag(diag_value),
+    .rcp(rcp_value)
+  );
+
+  // Keep the results of each step, the conjugate unit column as a row of Q^H
   always_ff @(posedge clk) begin
-    if (state == ST_PIVOT) begin
-      pivot_column <= {noise_rows[best_col], antenna_rows[best_col]};
-    end
-    if (state == ST_ROOT && root_out_valid && root_out_tag) begin
-      root_mant <= {MANT_COPIES{root_out_mant}};
-      root_exp <= root_out_exp;
-      root_norm <= root_out_norm;
+    if (!rst_n) begin
+      unit_ready <= 1'b0;
+    end else begin
+      unit_ready <= (state == ST_ROUND);
     end
   end
-
-  // Scale the pivot column, each root copy serving a group of rows
-  always_ff @(posedge clk) begin
-    for (int row = 0; row < ROWS; row++) begin
-      unit_part[row][0] <= split_unit(pivot_column[row].re, root_mant[row/(ROWS/MANT_COPIES)]);
-      unit_part[row][1] <= split_unit(pivot_column[row].im, root_mant[row/(ROWS/MANT_COPIES)]);
-    end
-    diag_part[0] <= DIAG_PART_W'(root_norm) * DIAG_PART_W'(root_mant[0][SPLIT_W-1:0]);
-    diag_part[1] <= DIAG_PART_W'(root_norm) * DIAG_PART_W'(root_mant[0][RCP_MANT_W-1:SPLIT_W]);
-  end
-
-  // Sum the partial products
-  always_ff @(posedge clk) begin
-    if (state == ST_SUM) begin
-      for (int row = 0; row < ROWS; row++) begin
-        for (int part = 0; part < 2; part++) begin
-          unit_product[row][part] <= (unit_product_t'(unit_part[row][part][1]) <<< SPLIT_W)
-                                     + unit_product_t'(unit_part[row][part][0]);
-        end
-      end
-      diag_product <= (DIAG_PROD_W'(diag_part[1]) << SPLIT_W) + DIAG_PROD_W'(diag_part[0]);
-    end
-  end
-
-  // Round the unit column, the diagonal and its reciprocal
-  logic [VAL_W-1:0] diag_value;
-  logic [DIAG_PROD_W-1:0] diag_rounded;
-
-  assign diag_rounded = ((diag_product >> (DIAG_BASE - int'(root_exp))) + 1'b1) >> 1;
-  assign diag_value = (diag_rounded > DIAG_PROD_W'((1 << (VAL_W - 1)) - 1)) ? VAL_W'((1 << (VAL_W - 1)) - 1)
-                                                                             : VAL_W'(diag_rounded);
 
   always_ff @(posedge clk) begin
     if (state == ST_ROUND) begin
-      for (int row = 0; row < ROWS; row++) begin
-        unit[row].re <= round_unit(unit_product[row][0], root_exp);
-        unit[row].im <= round_unit(unit_product[row][1], root_exp);
-      end
-      for (int ant = 0; ant < NUM_ANT; ant++) begin
-        qh_work[step][ant].re <= round_unit(unit_product[ant][0], root_exp);
-        qh_work[step][ant].im <= -round_unit(unit_product[ant][1], root_exp);
-      end
       diag[step] <= diag_value;
-      rcp[step].mant <= root_mant[0];
-      rcp[step].shift <= RCP_SHIFT_W'(int'(root_exp) - RCP_BIAS);
+      rcp[step] <= rcp_value;
+    end
+    if (unit_ready) begin
+      for (int ant = 0; ant < NUM_ANT; ant++) begin
+        qh_work[step][ant].re <= unit[ant].re;
+        qh_work[step][ant].im <= -unit[ant].im;
+      end
     end
   end
 
@@ -743,6 +644,6 @@ module tdm_qr
 
   // A finished result that waits for tdm_lll does not count, because tdm_lll is busy then
   assign ctl.busy = ((state != ST_IDLE) && !((state == ST_FINISH) && !finish_fire && !abandon))
-                  || (list_issued != list_count);
+                  || list_pending;
 
 endmodule
