@@ -182,6 +182,8 @@ class Bench:
         self.events = []
         self.ended = 0
         self.prb_done = 0
+        self.auto_commit = 1
+        self.script = deque()
 
     async def start(self):
         dut = self.dut
@@ -230,7 +232,12 @@ class Bench:
                 offered_recompute.recompute = True
             dut.recompute_valid.value = int(offered_recompute is not None)
             dut.recompute_data.value = offered_recompute.info_word() if offered_recompute is not None else 0
-            dut.qr_ready.value = int(self.rng.random() < self.ready_rate)
+            if self.script:
+                ready, self.auto_commit, self.ended = self.script.popleft()
+            else:
+                ready = int(self.rng.random() < self.ready_rate)
+            dut.qr_ready.value = ready
+            dut.auto_commit.value = self.auto_commit
             dut.ended.value = self.ended
 
             await ReadOnly()
@@ -432,3 +439,41 @@ async def test_recompute(dut):
     compare(dut, redo, bench.results[1])
     await bench.wait_idle()
     dut._log.info("recompute went first, result order %s", order)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_commit_behind_ended_head(dut):
+    """A commit for the second list entry in the cycle in which the head entry's job ends."""
+    rng = random.Random(707)
+    bench = Bench(dut, rng, ready_rate=0.0)
+    await bench.start()
+    head = Prb(random_job(rng, 4), 0, 0, rayleigh(rng), rng.randrange(1, 65536), seq=3)
+    second = Prb(random_job(rng, 4), 1, 1, rayleigh(rng), rng.randrange(1, 65536), seq=4)
+    redo = Prb(random_job(rng, 4), 2, 2, rayleigh(rng), rng.randrange(1, 65536), seq=6)
+    bench.store(redo)
+    bench.pending.extend([head, second])
+
+    # Hold both results until the second one waits behind the first
+    while second.number not in bench.accepted:
+        await RisingEdge(dut.clk)
+    await ClockCycles(dut.clk, 3 * CYCLE_BUDGET)
+    assert not bench.results, "a result was taken while the output stalled"
+
+    # Take the head result uncommitted, then commit the second as the head's job ends
+    bench.script.extend([(1, 0, 0), (1, 1, 1 << head.seq)])
+    await bench.wait_results(2)
+    bench.ready_rate = 1.0
+    compare(dut, head, bench.results[0])
+    compare(dut, second, bench.results[1])
+    dut._log.info("second PRB committed in the cycle the head job ended")
+
+    # A recompute replays every uncommitted entry, and there must be none
+    bench.recompute.append((bench.cycle + 10, redo))
+    await bench.wait_results(3)
+    await ClockCycles(dut.clk, 3 * CYCLE_BUDGET)
+    numbers = [unpack(INFO_FIELDS, unpack(STATE_FIELDS, word)["info"])["prb"] for word in bench.results]
+    assert numbers == [0, 1, 2], f"results for PRBs {numbers}, expected 0, 1 and the recompute 2"
+    compare(dut, redo, bench.results[2])
+    bench.ended = 0
+    await bench.wait_idle()
+    dut._log.info("recompute after the commit replayed nothing, results %s", numbers)
