@@ -116,8 +116,16 @@ module tdm_qr_column
 
   always_ff @(posedge clk) begin
     column <= issue_data;
-    unit_dot <= unit;
-    unit_update <= unit;
+  end
+
+  // Load each copy in the cycle before its multipliers read it, so that synthesis does not join the two
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      unit_dot <= unit;
+    end
+    if (valid[ST_R-1]) begin
+      unit_update <= unit;
+    end
   end
 
   // Partial products of conj(q) and the column
