@@ -176,8 +176,10 @@ the following 48 values in order:
 20596, 20346, 20106, 19873, 19649, 19431, 19221, 19018, 18821, 18630, 18444, 18264,
 18090, 17920, 17755, 17594, 17438, 17285, 17137, 16992, 16851, 16714, 16579, 16448.
 
-The relative error is below ``1e-4`` over the whole input range. Every multiply of the
-function has its own register stage in the RTL.
+The relative error is below ``1e-4`` over the whole input range. The clamp of step 4
+never acts: for every normalized input ``xn`` in ``[2^14, 2^16)`` both Newton steps end
+inside ``[2^14, 2^15]``, so ``tdm_rsqrt`` has no clamp logic. ``dv/unit/rsqrt`` checks every
+such ``xn``.
 
 QR decomposition (tdm_qr)
 -------------------------
@@ -236,6 +238,44 @@ Derived constants
 
 A PRB erased on input (channel parity or framing) skips the arithmetic. Its state is all
 zero apart from the header, and its flags carry the erasure.
+
+Saturation bounds
+~~~~~~~~~~~~~~~~~
+
+Most saturations of the QR rules above can never act, because the inputs are bounded:
+``|H| <= 2^15``, ``c <= 46341`` (QPSK) and ``nvar < 2^16``. tdm_qr has no saturation logic
+for these values and takes their low 18 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - largest magnitude
+     - reason
+   * - ``A[a][l]`` of the extended matrix
+     - 92,682
+     - ``2^15 * 46341 / 2^14``
+   * - ``A[8+i][i]``
+     - 5,793
+     - ``sig <= 8192`` for every ``nvar``
+   * - column norm ``n_l``
+     - below ``1.376e11``
+     - 16 parts of 92,682 and one of 5,793. A column update removes a projection, so it
+       can raise a norm only by its rounding, a few units per step.
+   * - ``q[row]``
+     - 65,541
+     - ``|A[row][p]| <= sqrt(n)``, so ``|q| < sqrt(xn + 1) * m / 64 + 1/2``, and the
+       largest value over every ``xn`` is 65,540.8 plus the rounding
+   * - ``R[k][k]``
+     - below 92,800
+     - about ``sqrt(n) / 4``
+   * - ``r`` (step 5)
+     - below 92,800
+     - ``|q| <= 65,544`` as a vector, so ``|r| <= 65,544 * sqrt(n) / 2^18``
+
+The limit of 18 bits is 131,071, so every bound has a margin of at least 29 %. Only the
+column update of step 5 and the shift vector ``s`` can saturate, and the unit testbench of
+tdm_qr drives both into saturation in each direction.
 
 Complex LLL (tdm_lll)
 ---------------------

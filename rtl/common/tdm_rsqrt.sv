@@ -27,7 +27,6 @@ module tdm_rsqrt #(
   localparam int unsigned DIFF_W = MANT_W + 3;
   localparam int unsigned PD_W = MANT_W + DIFF_W + 1;
   localparam int unsigned W_W = PW_W - 14;
-  localparam int unsigned Y_W = PD_W - 16;
   localparam int unsigned HALF_W = MANT_W / 2;
   localparam int unsigned SQ_PART_W = MANT_W + HALF_W;
   localparam int unsigned PW_PART_W = NORM_W + HALF_W;
@@ -35,8 +34,6 @@ module tdm_rsqrt #(
   localparam int unsigned STEP_STAGES = 6;
   localparam int unsigned ROM_INDEX_W = 6;
   localparam int unsigned ROM_FIRST = 16;
-  localparam logic [MANT_W-1:0] MANT_LOW = MANT_W'(1 << 14);
-  localparam logic [MANT_W-1:0] MANT_HIGH = MANT_W'(1 << 15);
   localparam logic signed [DIFF_W-1:0] THREE_HALVES = DIFF_W'(3 << 15);
   localparam logic [SQ_W-1:0] SQ_ROUND = 1 << 14;
   localparam logic [PW_W-1:0] W_ROUND = 1 << 13;
@@ -134,7 +131,6 @@ module tdm_rsqrt #(
     logic signed [DIFF_W-1:0] diff;
     scaled_part_t [1:0] scaled_part;
     logic signed [PD_W-1:0] scaled_sum;
-    logic signed [Y_W-1:0] next_y;
 
     // Carry the operands along
     always_ff @(posedge clk) begin
@@ -181,9 +177,8 @@ module tdm_rsqrt #(
       scaled_part[1] <= PD_PART_W'(diff) * signed'(PD_PART_W'(y[STEP_STAGES-3][MANT_W-1:HALF_W]));
     end
 
-    // Round and clamp to [2^14, 2^15]
+    // Round. Every normalized input ends each step in [2^14, 2^15], so no clamp is needed.
     assign scaled_sum = (PD_W'(scaled_part[1]) <<< HALF_W) + PD_W'(scaled_part[0]) + Y_ROUND;
-    assign next_y = Y_W'(scaled_sum >>> 16);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -194,13 +189,7 @@ module tdm_rsqrt #(
     end
 
     always_ff @(posedge clk) begin
-      if (next_y < signed'(Y_W'(MANT_LOW))) begin
-        step_y[step+1] <= MANT_LOW;
-      end else if (next_y > signed'(Y_W'(MANT_HIGH))) begin
-        step_y[step+1] <= MANT_HIGH;
-      end else begin
-        step_y[step+1] <= MANT_W'(next_y);
-      end
+      step_y[step+1] <= MANT_W'(scaled_sum >>> 16);
       step_norm[step+1] <= norm[STEP_STAGES-2];
       step_exp[step+1] <= exp[STEP_STAGES-2];
       step_tag[step+1] <= tag[STEP_STAGES-2];

@@ -162,13 +162,14 @@ module tdm_qr_column
     end
   end
 
-  // Round and saturate the projection, one copy per group of rows
+  // Round the projection, one copy per group of rows. It stays below 92,800 in magnitude, so it never
+  // saturates.
   tdm_cval_t [GROUPS-1:0] r_reg;
 
   always_ff @(posedge clk) begin
     for (int group = 0; group < GROUPS; group++) begin
-      r_reg[group].re <= clamp(NEW_W'((dot_sum[DOT_LEVELS][0][0] + R_ROUND) >>> R_SHIFT));
-      r_reg[group].im <= clamp(NEW_W'((dot_sum[DOT_LEVELS][0][1] + R_ROUND) >>> R_SHIFT));
+      r_reg[group].re <= VAL_W'((dot_sum[DOT_LEVELS][0][0] + R_ROUND) >>> R_SHIFT);
+      r_reg[group].im <= VAL_W'((dot_sum[DOT_LEVELS][0][1] + R_ROUND) >>> R_SHIFT);
     end
   end
 

@@ -31,25 +31,14 @@ module tdm_qr_load
   localparam int unsigned OUTSTANDING_W = INDEX_W + 1;
   localparam int unsigned PROD_W = IN_W + 17;
   localparam int unsigned SCALE_SHIFT = 14;
-  localparam int unsigned SCALED_W = PROD_W - SCALE_SHIFT;
   localparam int unsigned FACTOR_W = 16;
   localparam int unsigned SPLIT_W = FACTOR_W / 2;
   localparam int unsigned PART_W = IN_W + SPLIT_W + 1;
   localparam logic signed [PROD_W-1:0] SCALE_ROUND = PROD_W'(1 << (SCALE_SHIFT - 1));
 
   typedef logic signed [PROD_W-1:0] product_t;
-  typedef logic signed [SCALED_W-1:0] scaled_t;
   typedef logic signed [PART_W-1:0] part_t;
   typedef part_t [1:0] part_pair_t;
-
-  function automatic logic signed [VAL_W-1:0] clamp(input scaled_t value);
-    if (value > SCALED_W'((1 << (VAL_W - 1)) - 1)) begin
-      return VAL_W'((1 << (VAL_W - 1)) - 1);
-    end else if (value < -SCALED_W'(1 << (VAL_W - 1))) begin
-      return VAL_W'(-(1 << (VAL_W - 1)));
-    end
-    return VAL_W'(value);
-  endfunction
 
   // Split the scale, so that each product is two narrow ones summed in the next stage
   function automatic part_pair_t split_product(input logic signed [IN_W-1:0] value,
@@ -239,7 +228,7 @@ module tdm_qr_load
     end
   end
 
-  // Round, saturate and clear the unused layers
+  // Round and clear the unused layers. No saturation is needed, because |h| c stays below 92,683.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       word_valid <= 1'b0;
@@ -256,8 +245,8 @@ module tdm_qr_load
       word_pair <= scale_pair;
       for (int part = 0; part < 2; part++) begin
         if (scale_used[part]) begin
-          word_data[part].re <= clamp(scaled_t'((join_parts(scale_part[2*part]) + SCALE_ROUND) >>> SCALE_SHIFT));
-          word_data[part].im <= clamp(scaled_t'((join_parts(scale_part[2*part+1]) + SCALE_ROUND) >>> SCALE_SHIFT));
+          word_data[part].re <= VAL_W'((join_parts(scale_part[2*part]) + SCALE_ROUND) >>> SCALE_SHIFT);
+          word_data[part].im <= VAL_W'((join_parts(scale_part[2*part+1]) + SCALE_ROUND) >>> SCALE_SHIFT);
         end else begin
           word_data[part] <= '0;
         end
