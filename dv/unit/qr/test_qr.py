@@ -1,5 +1,6 @@
 """tdm_qr against the bit-true model's QR function."""
 
+import inspect
 import random
 from collections import deque
 
@@ -120,6 +121,36 @@ def rayleigh(rng, scale=0.7):
                 value = int(round(rng.gauss(0.0, scale) * 4096))
                 values[antenna, layer, part] = min(max(value, -32768), 32767)
     return values
+
+
+def saturations(prb):
+    """Run the model on one PRB and name the source lines of the model whose saturation clipped."""
+    clipped = set()
+    original = bittrue.sat
+
+    def logged(value, width):
+        result = original(value, width)
+        if np.any(np.asarray(result) != np.asarray(value)):
+            caller = inspect.getframeinfo(inspect.currentframe().f_back)
+            clipped.add(caller.code_context[0].strip())
+        return result
+
+    bittrue.sat = logged
+    try:
+        prb.expected()
+    finally:
+        bittrue.sat = original
+    return clipped
+
+
+def columns(vectors):
+    """Channel matrix whose first layers are the given complex columns, rounded and limited to 16 bits."""
+    H = np.zeros((NUM_ANT, MAX_LAYERS, 2), dtype=np.int64)
+    for layer, vector in enumerate(vectors):
+        for antenna in range(NUM_ANT):
+            H[antenna, layer, 0] = min(max(int(round(vector[antenna].real)), -32768), 32767)
+            H[antenna, layer, 1] = min(max(int(round(vector[antenna].imag)), -32768), 32767)
+    return H
 
 
 def compare(dut, prb, word, check_flags=True):
@@ -477,3 +508,39 @@ async def test_commit_behind_ended_head(dut):
     bench.ended = 0
     await bench.wait_idle()
     dut._log.info("recompute after the commit replayed nothing, results %s", numbers)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_saturation(dut):
+    """Channels that drive the column update and the shift vector into saturation."""
+    rng = random.Random(808)
+    bench = Bench(dut, rng, gnt_rate=0.8, ready_rate=0.7)
+    await bench.start()
+
+    # The pivot has the smallest norm, and the rest of the column it projects from is full scale
+    pivot = np.array([-10000.0] + [4472.0] * 7)
+    parallel = np.full(NUM_ANT, 1000.0 + 1000.0j)
+    cases = [
+        ("full scale", 2, [np.full(NUM_ANT, 32767 + 32767j)] * 2, "shift vector"),
+        ("parallel at +45 degrees", 3, [parallel] + [parallel * 32 * np.exp(0.25j * np.pi)] * 2, "shift vector"),
+        ("parallel at +135 degrees", 3, [parallel] + [parallel * 32 * np.exp(0.75j * np.pi)] * 2, "shift vector"),
+        ("parallel at -135 degrees", 3, [parallel] + [parallel * 32 * np.exp(-0.75j * np.pi)] * 2, "shift vector"),
+        ("residual above, real", 2, [pivot, np.full(NUM_ANT, 32767.0)], "update"),
+        ("residual below, real", 2, [pivot, np.full(NUM_ANT, -32768.0)], "update"),
+        ("residual above, imaginary", 2, [pivot * 1j, np.full(NUM_ANT, 32767j)], "update"),
+        ("residual below, imaginary", 2, [pivot * 1j, np.full(NUM_ANT, -32768j)], "update"),
+        ("residual, eight layers", 8, [pivot, np.full(NUM_ANT, 32767.0)] + [np.full(NUM_ANT, 20000j)] * 6, "update"),
+    ]
+    sites = {"update": "- rnd(prod", "shift vector": "np.sum(R[k, k:"}
+
+    prbs = []
+    for index, (name, layers, vectors, site) in enumerate(cases):
+        job = Job(layers=layers, mods=(0,) * MAX_LAYERS, llr_scale=rng.randrange(1, 256))
+        prb = Prb(job, index, index % 8, columns(vectors), 1)
+        clipped = saturations(prb)
+        assert any(sites[site] in line for line in clipped), f"{name}: the model does not saturate the {site}"
+        prbs.append(prb)
+    await run_prbs(dut, bench, prbs)
+    for (name, layers, _, site), prb in zip(cases, prbs):
+        dut._log.info("%-28s %d layers: %s saturated, match", name, layers, site)
+    await bench.wait_idle()
