@@ -42,7 +42,7 @@ Datapath
 ~~~~~~~~
 
 The working matrix is held in flops as 8 columns of 16 rows, split into the antenna rows
-and the noise rows of every column. Four blocks act on it.
+and the noise rows of every column. Five blocks act on it.
 
 .. list-table::
    :header-rows: 1
@@ -54,30 +54,40 @@ and the noise rows of every column. Four blocks act on it.
        to 31, and scales two entries per word by their layers' ``c``. Any read latency
        and any grant delay is accepted.
    * - ``tdm_rsqrt``
-     - the shared reciprocal square root, 13 cycles of latency and one input per cycle.
+     - the shared reciprocal square root, 14 cycles of latency and one input per cycle.
        It serves ``max(nvar, 1)`` once per PRB and then every pivot.
    * - ``tdm_qr_noise``
      - forms ``sig``, the gain and, one layer per cycle, the noise row entry
        ``A[8+i][i]`` and ``reg`` in original layer order
+   * - ``tdm_qr_scale``
+     - holds the pivot column and its root, and forms the unit column ``q``, the
+       diagonal and its reciprocal
    * - ``tdm_qr_column``
      - a 17-stage pipeline that takes one column per cycle. It forms the projection
        ``r`` on the unit column with 64 multipliers and a 5-level adder tree, subtracts
        ``q r`` from all 16 rows with 64 more, writes the column back, and sums the 32
        squares of the updated column into its norm with a second 5-level tree.
 
-Every multiply has registered operands and a stage of its own, and each adder level of a
-tree has its own stage. A rounding constant is added inside the multiplier that feeds the
-shift. The norms leave the column pipeline in increasing column order, so a running
-minimum with a strict compare finds the pivot of the next step, the lowest column on a
-tie, one cycle after the last norm.
+Every multiply takes both operands from registers and ends in a register. A product of
+16x16 bits or wider is formed as two partial products, one for each half of its narrower
+operand, and the next stage adds them together with the rounding constant. Each adder
+level of a tree has its own stage. The unit column has one copy for the projection
+multipliers and one for the update multipliers, and each copy is loaded in the cycle
+before its multipliers read it, so synthesis keeps the two apart. The projection ``r``
+and the root of the pivot have one register per group of four rows. Those copies load
+alike, and synthesis joins them unless it is told to keep equal registers. The norms leave the
+column pipeline in increasing column order, so a running minimum with a strict compare
+finds the pivot of the next step, the lowest column on a tie, one cycle after the last
+norm.
 
 One step of the sorted Gram-Schmidt runs as follows:
 
 1. The pivot's floored norm enters ``tdm_rsqrt`` and the pivot column is copied to a
    register.
-2. The pivot column is multiplied by the root (32 multipliers), and the diagonal by the
-   normalized input. The next cycle rounds both into ``q``, ``Qh``, ``R[k][k]`` and
-   ``rcp[k]``.
+2. The pivot column is multiplied by the root (32 products in two parts each), and the
+   normalized input by the root for the diagonal. The next cycle sums the parts, and the
+   cycle after rounds them into ``q``, ``R[k][k]`` and ``rcp[k]``. ``Qh`` takes the
+   conjugate of ``q`` one cycle later.
 3. Every column not yet picked enters the column pipeline, one per cycle. ``R[k][c]`` is
    kept by original column and the shift vector sum of row ``k`` is accumulated as the
    projections come out.
@@ -107,18 +117,20 @@ same figure, because the unit works on one PRB at a time.
      - 7
      - 8
    * - cycles per PRB
-     - 66
-     - 102
-     - 139
-     - 177
-     - 216
-     - 256
-     - 297
-     - 339
+     - 69
+     - 107
+     - 146
+     - 186
+     - 227
+     - 269
+     - 312
+     - 356
 
-The budget is 400 cycles for every layer count. A step costs about 34 cycles plus one
-cycle per remaining column, and loading the channel about 40. Grant delays on
-``chan_rd`` add to the load phase only.
+The figures were measured by ``make test TESTS=qr`` (``test_cycle_budget``). They follow
+``32 + 37 L + L (L - 1) / 2`` for ``L`` layers: a step costs 37 cycles plus one per
+remaining column, and the load, the first norm pass and the result take 32. The budget
+is 400 cycles for every layer count. Grant delays on ``chan_rd`` add to the load phase
+only.
 
 Special cases
 ~~~~~~~~~~~~~
@@ -155,6 +167,7 @@ permutation of the used layers, that ``rcp.mant`` lies in ``[2^14, 2^15]``, and 
 unused positions and the arithmetic of an erased PRB are zero. A result must stay
 offered until it is taken, unless a flush withdraws it. The replay list never holds more
 than four PRBs, and every commit report names a listed PRB or one of an ended job.
+The replay list is kept in ``tdm_qr_list``.
 
 The unit testbench (``dv/unit/qr``) reports every result taken as committed, and compares every field of every result with the
 bit-true model's QR function. It models the channel buffer with random grant delays and
@@ -162,10 +175,15 @@ a read latency of 2 cycles, and stalls ``qr_o`` at random. It covers every layer
 with mixed modulations on i.i.d. Rayleigh channels, duplicate columns with and without
 noise, a dead antenna, full-scale inputs with ``nvar`` of 1 and 0, the largest ``nvar``,
 a zero and a very weak channel, erased PRBs, channel parity errors, a job that ends
-while its PRB is in progress, and a recompute that interrupts a PRB. The reciprocal
-square root has a testbench of its own (``dv/unit/rsqrt``) that checks every normalized
-mantissa at three exponents, every input below ``2^14`` and random inputs up to
-``2^48`` against an independent implementation of the numerics document.
+while its PRB is in progress, and a recompute that interrupts a PRB. Directed channels
+drive the column update and the shift vector into saturation, each in both directions,
+and the test confirms with the model that each case saturates. A further test takes one
+result without a commit report and reports the commit of the next PRB in the cycle in
+which the first PRB's job ends, so that the report names the second list entry. It then
+checks that a recompute replays nothing. The reciprocal square root has a testbench of
+its own (``dv/unit/rsqrt``) that checks every normalized mantissa at three exponents,
+every input below ``2^14`` and random inputs up to ``2^48`` against an independent
+implementation of the numerics document, and its latency.
 
 Lattice reduction
 -----------------
