@@ -36,8 +36,9 @@ module tdm_qr_noise
   localparam int unsigned SPLIT_W = OPERAND_W / 2;
   localparam int unsigned PART_W = OPERAND_W + SPLIT_W;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ST_IDLE,
+    ST_PRODUCT,
     ST_SIGMA,
     ST_ROWS,
     ST_DONE
@@ -61,6 +62,7 @@ module tdm_qr_noise
   part_pair_t sig_part;
   part_pair_t square_part;
   logic [RCP_MANT_W-1:0] square;
+  logic [RCP_MANT_W-1:0] mant_reg;
   logic [EXP_W-1:0] exp_reg;
   logic [SIG_W-1:0] sig;
   logic [LAYER_INDEX_W-1:0] index;
@@ -77,7 +79,7 @@ module tdm_qr_noise
   logic [SCALED_W-1:0] sig_scaled;
   logic [SCALED_W-1:0] reg_scaled;
 
-  // Sequence: sigma, then one layer a cycle
+  // Sequence: the root products, sigma, then one layer a cycle
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       state <= ST_IDLE;
@@ -86,8 +88,11 @@ module tdm_qr_noise
       case (state)
         ST_IDLE: begin
           if (start) begin
-            state <= ST_SIGMA;
+            state <= ST_PRODUCT;
           end
+        end
+        ST_PRODUCT: begin
+          state <= ST_SIGMA;
         end
         ST_SIGMA: begin
           state <= ST_ROWS;
@@ -101,7 +106,7 @@ module tdm_qr_noise
         end
         default: begin
           if (start) begin
-            state <= ST_SIGMA;
+            state <= ST_PRODUCT;
           end
         end
       endcase
@@ -110,11 +115,15 @@ module tdm_qr_noise
 
   // Products of the root
   always_ff @(posedge clk) begin
-    sig_part <= split_product(nvar, mant);
-    square_part <= split_product(mant, mant);
     if (start) begin
+      mant_reg <= mant;
       exp_reg <= exp;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    sig_part <= split_product(nvar, mant_reg);
+    square_part <= split_product(mant_reg, mant_reg);
   end
 
   // Round sigma and the squared root
