@@ -32,7 +32,9 @@ module tdm_qr_column
 );
 
   localparam int unsigned PROD_W = 2 * VAL_W;
-  localparam int unsigned DOT_W = PROD_W + 1 + $clog2(ROWS);
+  // Every partial sum of a projection is at most |q| |a| < 2.5e10 in magnitude, so 36 bits hold
+  // each level of its tree.
+  localparam int unsigned DOT_W = 36;
   localparam int unsigned DOT_LEVELS = $clog2(ROWS);
   localparam int unsigned R_SHIFT = 18;
   localparam int unsigned UPD_SHIFT = 14;
@@ -63,6 +65,7 @@ module tdm_qr_column
   typedef logic signed [UPD_W-1:0] correction_t;
   typedef logic signed [PART_W-1:0] part_t;
   typedef part_t [1:0] part_pair_t;
+  typedef logic signed [NORM_W:0] square_t;
 
   function automatic logic signed [VAL_W-1:0] clamp(input logic signed [NEW_W-1:0] value);
     if (value > NEW_W'((1 << (VAL_W - 1)) - 1)) begin
@@ -82,6 +85,10 @@ module tdm_qr_column
 
   function automatic dot_t join_parts(input part_pair_t parts);
     return (dot_t'(parts[1]) <<< SPLIT_W) + dot_t'(parts[0]);
+  endfunction
+
+  function automatic square_t join_square(input part_pair_t parts);
+    return (square_t'(parts[1]) <<< SPLIT_W) + square_t'(parts[0]);
   endfunction
 
   logic [STAGES-1:0] valid;
@@ -248,7 +255,7 @@ module tdm_qr_column
     if (level == 0) begin : g_first
       always_ff @(posedge clk) begin
         for (int term = 0; term < TERMS; term++) begin
-          norm_sum[0][term] <= NORM_W'(join_parts(square_part[2*term]) + join_parts(square_part[2*term+1]));
+          norm_sum[0][term] <= NORM_W'(join_square(square_part[2*term]) + join_square(square_part[2*term+1]));
         end
       end
     end else begin : g_next
