@@ -88,13 +88,7 @@ module tdm_rsqrt #(
   end
 
   // Shift to u16.14 in [1, 4) and look up the seed
-  always_comb begin
-    if (2 * int'(norm_exp) >= NORM_FRAC) begin
-      shifted = NORM_W'(norm_value >> (2 * int'(norm_exp) - NORM_FRAC));
-    end else begin
-      shifted = NORM_W'(norm_value << (NORM_FRAC - 2 * int'(norm_exp)));
-    end
-  end
+  assign shifted = NORM_W'({norm_value, NORM_FRAC'(0)} >> {norm_exp, 1'b0});
 
   assign rom_index = shifted[NORM_W-1-:ROM_INDEX_W] - ROM_INDEX_W'(ROM_FIRST);
 
