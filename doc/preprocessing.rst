@@ -75,10 +75,11 @@ level of a tree has its own stage. The unit column has one copy for the projecti
 multipliers and one for the update multipliers, and each copy is loaded in the cycle
 before its multipliers read it, so synthesis keeps the two apart. The projection ``r``
 and the root of the pivot have one register per group of four rows. Those copies load
-alike, and synthesis joins them unless it is told to keep equal registers. The norms leave the
-column pipeline in increasing column order, so a running minimum with a strict compare
-finds the pivot of the next step, the lowest column on a tie, one cycle after the last
-norm.
+alike, and synthesis joins them unless it is told to keep equal registers.
+
+The norms leave the column pipeline in increasing column order, so a running minimum
+with a strict compare finds the pivot of the next step, the lowest column on a tie, one
+cycle after the last norm.
 
 One step of the sorted Gram-Schmidt runs as follows:
 
