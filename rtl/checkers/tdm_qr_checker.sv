@@ -143,6 +143,37 @@ module tdm_qr_checker
   else $error("PRB %0d result is not upper triangular with a positive real diagonal and a permutation",
               $sampled(out_data.info.prb));
 
+  // Bounds that let R and Q^H go without saturation
+  localparam logic signed [VAL_W-1:0] R_LIMIT = VAL_W'(92799);
+  localparam logic signed [VAL_W-1:0] Q_LIMIT = VAL_W'(65541);
+
+  function automatic logic beyond(input logic signed [VAL_W-1:0] value, input logic signed [VAL_W-1:0] limit);
+    return (value > limit) || (value < -limit);
+  endfunction
+
+  logic bounds_ok;
+
+  always_comb begin
+    bounds_ok = 1'b1;
+    for (int row = 0; row < MAX_LAYERS; row++) begin
+      for (int col = 0; col < MAX_LAYERS; col++) begin
+        if (beyond(out_data.r[row][col].re, R_LIMIT) || beyond(out_data.r[row][col].im, R_LIMIT)) begin
+          bounds_ok = 1'b0;
+        end
+      end
+      for (int ant = 0; ant < NUM_ANT; ant++) begin
+        if (beyond(out_data.qh[row][ant].re, Q_LIMIT) || beyond(out_data.qh[row][ant].im, Q_LIMIT)) begin
+          bounds_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_result_bounds : assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid |-> bounds_ok)
+  else $error("PRB %0d has an entry of R or Q^H past the bound that lets it go unsaturated",
+              $sampled(out_data.info.prb));
+
 endmodule
 
 bind tdm_qr tdm_qr_checker u_qr_checker (
