@@ -168,7 +168,9 @@ permutation of the used layers, that ``rcp.mant`` lies in ``[2^14, 2^15]``, and 
 unused positions and the arithmetic of an erased PRB are zero. A result must stay
 offered until it is taken, unless a flush withdraws it. The replay list never holds more
 than four PRBs, and every commit report names a listed PRB or one of an ended job.
-The replay list is kept in ``tdm_qr_list``.
+The replay list is kept in ``tdm_qr_list``. Every entry of ``R`` must stay below 92,800
+and every entry of ``Qh`` within 65,541 in magnitude, the bounds under which the unit
+needs no saturation for them (numerics document, section "Saturation bounds").
 
 The unit testbench (``dv/unit/qr``) reports every result taken as committed, and compares every field of every result with the
 bit-true model's QR function. It models the channel buffer with random grant delays and
