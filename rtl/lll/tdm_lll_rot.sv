@@ -60,9 +60,9 @@ module tdm_lll_rot
   // Root of n2 and the product of the two old reciprocals
   logic [2*RCP_MANT_W-1:0] u_prod;
   logic [U_W-1:0] u_val;
-  logic [RCP_MANT_W-1:0] mant_n;
-  logic [RCP_MANT_W-1:0] mant_a;
-  logic [RCP_MANT_W-1:0] mant_c;
+  (* keep *) logic [RCP_MANT_W-1:0] mant_n;
+  (* keep *) logic [RCP_MANT_W-1:0] mant_a;
+  (* keep *) logic [RCP_MANT_W-1:0] mant_c;
   logic [RCP_MANT_W-1:0] root_norm_q;
   logic [EXP_W-1:0] rot_exp;
 
@@ -79,10 +79,10 @@ module tdm_lll_rot
   logic signed [COEF_PROD_W-1:0] pa_im;
   logic signed [COEF_PROD_W-1:0] pc;
 
-  // Rotation coefficients, one copy per lane
-  coef_t ga_re [MAX_LAYERS];
-  coef_t ga_im [MAX_LAYERS];
-  coef_t gc [MAX_LAYERS];
+  // Rotation coefficients, one copy per lane, kept apart in synthesis like the mantissa copies
+  (* keep *) coef_t ga_re [MAX_LAYERS];
+  (* keep *) coef_t ga_im [MAX_LAYERS];
+  (* keep *) coef_t gc [MAX_LAYERS];
 
   // Reciprocal of the lower diagonal
   logic [V_W-1:0] v_high;
@@ -92,11 +92,11 @@ module tdm_lll_rot
   logic [LEAD_W-1:0] v_lead;
   logic [LEAD_W-1:0] v_lead_next;
 
-  // Rotation lanes
-  work_t rot_x_re [MAX_LAYERS];
-  work_t rot_x_im [MAX_LAYERS];
-  work_t rot_y_re [MAX_LAYERS];
-  work_t rot_y_im [MAX_LAYERS];
+  // Rotation lanes, one copy of each row operand per coefficient (ga.re, ga.im and gc)
+  (* keep *) work_t rot_x_re [3][MAX_LAYERS];
+  (* keep *) work_t rot_x_im [3][MAX_LAYERS];
+  (* keep *) work_t rot_y_re [3][MAX_LAYERS];
+  (* keep *) work_t rot_y_im [3][MAX_LAYERS];
   logic signed [ROT_HIGH_W-1:0] rp_high [MAX_LAYERS][TERMS];
   logic signed [ROT_LOW_W-1:0] rp_low [MAX_LAYERS][TERMS];
 
@@ -126,7 +126,7 @@ module tdm_lll_rot
     end
   end
 
-  // Take the root, one copy of the mantissa per product
+  // Take the root, one copy of the mantissa per product. Synthesis keeps the copies.
   always_ff @(posedge clk) begin
     if (take_root) begin
       u_val <= U_W'((u_prod + (2 * RCP_MANT_W)'(1 << 13)) >> 14);
@@ -207,11 +207,13 @@ module tdm_lll_rot
   // Rows to rotate
   always_ff @(posedge clk) begin
     if (load_rows) begin
-      for (int lane = 0; lane < MAX_LAYERS; lane++) begin
-        rot_x_re[lane] <= sel_x_re[lane];
-        rot_x_im[lane] <= sel_x_im[lane];
-        rot_y_re[lane] <= sel_y_re[lane];
-        rot_y_im[lane] <= sel_y_im[lane];
+      for (int copy = 0; copy < 3; copy++) begin
+        for (int lane = 0; lane < MAX_LAYERS; lane++) begin
+          rot_x_re[copy][lane] <= sel_x_re[lane];
+          rot_x_im[copy][lane] <= sel_x_im[lane];
+          rot_y_re[copy][lane] <= sel_y_re[lane];
+          rot_y_im[copy][lane] <= sel_y_im[lane];
+        end
       end
     end
   end
@@ -220,30 +222,30 @@ module tdm_lll_rot
   always_ff @(posedge clk) begin
     if (rotate) begin
       for (int lane = 0; lane < MAX_LAYERS; lane++) begin
-        rp_high[lane][0] <= ga_re[lane] * $signed(rot_x_re[lane][WORK_W-1:SPLIT]);
-        rp_high[lane][1] <= ga_im[lane] * $signed(rot_x_im[lane][WORK_W-1:SPLIT]);
-        rp_high[lane][2] <= ga_re[lane] * $signed(rot_x_im[lane][WORK_W-1:SPLIT]);
-        rp_high[lane][3] <= ga_im[lane] * $signed(rot_x_re[lane][WORK_W-1:SPLIT]);
-        rp_high[lane][4] <= gc[lane] * $signed(rot_y_re[lane][WORK_W-1:SPLIT]);
-        rp_high[lane][5] <= gc[lane] * $signed(rot_y_im[lane][WORK_W-1:SPLIT]);
-        rp_high[lane][6] <= gc[lane] * $signed(rot_x_re[lane][WORK_W-1:SPLIT]);
-        rp_high[lane][7] <= gc[lane] * $signed(rot_x_im[lane][WORK_W-1:SPLIT]);
-        rp_high[lane][8] <= ga_re[lane] * $signed(rot_y_re[lane][WORK_W-1:SPLIT]);
-        rp_high[lane][9] <= ga_im[lane] * $signed(rot_y_im[lane][WORK_W-1:SPLIT]);
-        rp_high[lane][10] <= ga_re[lane] * $signed(rot_y_im[lane][WORK_W-1:SPLIT]);
-        rp_high[lane][11] <= ga_im[lane] * $signed(rot_y_re[lane][WORK_W-1:SPLIT]);
-        rp_low[lane][0] <= ga_re[lane] * $signed({1'b0, rot_x_re[lane][SPLIT-1:0]});
-        rp_low[lane][1] <= ga_im[lane] * $signed({1'b0, rot_x_im[lane][SPLIT-1:0]});
-        rp_low[lane][2] <= ga_re[lane] * $signed({1'b0, rot_x_im[lane][SPLIT-1:0]});
-        rp_low[lane][3] <= ga_im[lane] * $signed({1'b0, rot_x_re[lane][SPLIT-1:0]});
-        rp_low[lane][4] <= gc[lane] * $signed({1'b0, rot_y_re[lane][SPLIT-1:0]});
-        rp_low[lane][5] <= gc[lane] * $signed({1'b0, rot_y_im[lane][SPLIT-1:0]});
-        rp_low[lane][6] <= gc[lane] * $signed({1'b0, rot_x_re[lane][SPLIT-1:0]});
-        rp_low[lane][7] <= gc[lane] * $signed({1'b0, rot_x_im[lane][SPLIT-1:0]});
-        rp_low[lane][8] <= ga_re[lane] * $signed({1'b0, rot_y_re[lane][SPLIT-1:0]});
-        rp_low[lane][9] <= ga_im[lane] * $signed({1'b0, rot_y_im[lane][SPLIT-1:0]});
-        rp_low[lane][10] <= ga_re[lane] * $signed({1'b0, rot_y_im[lane][SPLIT-1:0]});
-        rp_low[lane][11] <= ga_im[lane] * $signed({1'b0, rot_y_re[lane][SPLIT-1:0]});
+        rp_high[lane][0] <= ga_re[lane] * $signed(rot_x_re[0][lane][WORK_W-1:SPLIT]);
+        rp_high[lane][1] <= ga_im[lane] * $signed(rot_x_im[1][lane][WORK_W-1:SPLIT]);
+        rp_high[lane][2] <= ga_re[lane] * $signed(rot_x_im[0][lane][WORK_W-1:SPLIT]);
+        rp_high[lane][3] <= ga_im[lane] * $signed(rot_x_re[1][lane][WORK_W-1:SPLIT]);
+        rp_high[lane][4] <= gc[lane] * $signed(rot_y_re[2][lane][WORK_W-1:SPLIT]);
+        rp_high[lane][5] <= gc[lane] * $signed(rot_y_im[2][lane][WORK_W-1:SPLIT]);
+        rp_high[lane][6] <= gc[lane] * $signed(rot_x_re[2][lane][WORK_W-1:SPLIT]);
+        rp_high[lane][7] <= gc[lane] * $signed(rot_x_im[2][lane][WORK_W-1:SPLIT]);
+        rp_high[lane][8] <= ga_re[lane] * $signed(rot_y_re[0][lane][WORK_W-1:SPLIT]);
+        rp_high[lane][9] <= ga_im[lane] * $signed(rot_y_im[1][lane][WORK_W-1:SPLIT]);
+        rp_high[lane][10] <= ga_re[lane] * $signed(rot_y_im[0][lane][WORK_W-1:SPLIT]);
+        rp_high[lane][11] <= ga_im[lane] * $signed(rot_y_re[1][lane][WORK_W-1:SPLIT]);
+        rp_low[lane][0] <= ga_re[lane] * $signed({1'b0, rot_x_re[0][lane][SPLIT-1:0]});
+        rp_low[lane][1] <= ga_im[lane] * $signed({1'b0, rot_x_im[1][lane][SPLIT-1:0]});
+        rp_low[lane][2] <= ga_re[lane] * $signed({1'b0, rot_x_im[0][lane][SPLIT-1:0]});
+        rp_low[lane][3] <= ga_im[lane] * $signed({1'b0, rot_x_re[1][lane][SPLIT-1:0]});
+        rp_low[lane][4] <= gc[lane] * $signed({1'b0, rot_y_re[2][lane][SPLIT-1:0]});
+        rp_low[lane][5] <= gc[lane] * $signed({1'b0, rot_y_im[2][lane][SPLIT-1:0]});
+        rp_low[lane][6] <= gc[lane] * $signed({1'b0, rot_x_re[2][lane][SPLIT-1:0]});
+        rp_low[lane][7] <= gc[lane] * $signed({1'b0, rot_x_im[2][lane][SPLIT-1:0]});
+        rp_low[lane][8] <= ga_re[lane] * $signed({1'b0, rot_y_re[0][lane][SPLIT-1:0]});
+        rp_low[lane][9] <= ga_im[lane] * $signed({1'b0, rot_y_im[1][lane][SPLIT-1:0]});
+        rp_low[lane][10] <= ga_re[lane] * $signed({1'b0, rot_y_im[0][lane][SPLIT-1:0]});
+        rp_low[lane][11] <= ga_im[lane] * $signed({1'b0, rot_y_re[1][lane][SPLIT-1:0]});
       end
     end
   end

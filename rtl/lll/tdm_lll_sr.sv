@@ -51,14 +51,16 @@ module tdm_lll_sr
   localparam int unsigned MU_HIGH_W = MU_W + HIGH_W;
   localparam int unsigned MU_LOW_W = MU_W + SPLIT + 1;
   localparam int unsigned MU_SUM_W = MU_W + WORK_W + 1;
-  localparam int unsigned T_PROD_W = MU_W + TENT_W;
-  localparam int unsigned T_SUM_W = T_PROD_W + 2;
+  localparam int unsigned MU_HALF = MU_W / 2;
+  localparam int unsigned T_HALF_W = MU_HALF + 1 + TENT_W;
+  localparam int unsigned T_SUM_W = MU_W + TENT_W + 2;
   localparam longint WORK_MAX = (longint'(1) <<< (WORK_W - 1)) - 1;
   localparam longint MU_MAX = (longint'(1) <<< (MU_W - 1)) - 1;
 
   typedef logic signed [WORK_W-1:0] work_t;
   typedef logic signed [MU_W-1:0] mu_t;
   typedef logic signed [TENT_W-1:0] tent_t;
+  typedef logic signed [T_HALF_W-1:0] t_half_t;
 
   // Operand of the coefficient
   work_t x_re;
@@ -79,13 +81,14 @@ module tdm_lll_sr
   mu_t mu_next_re;
   mu_t mu_next_im;
 
-  // Coefficient, one copy per lane for the W products and one for the T products
+  // Coefficient, one copy per lane for the W products and one for the T products. The
+  // copies are kept, because synthesis would otherwise merge them back into one register.
   mu_t mu_re;
   mu_t mu_im;
-  mu_t mu_w_re [MAX_LAYERS];
-  mu_t mu_w_im [MAX_LAYERS];
-  mu_t mu_t_re [MAX_LAYERS];
-  mu_t mu_t_im [MAX_LAYERS];
+  (* keep *) mu_t mu_w_re [MAX_LAYERS];
+  (* keep *) mu_t mu_w_im [MAX_LAYERS];
+  (* keep *) mu_t mu_t_re [MAX_LAYERS];
+  (* keep *) mu_t mu_t_im [MAX_LAYERS];
 
   // Column operands
   work_t col_w_re [MAX_LAYERS];
@@ -110,14 +113,14 @@ module tdm_lll_sr
   logic signed [MU_LOW_W-1:0] mp_ii_low [MAX_LAYERS];
   logic signed [MU_LOW_W-1:0] mp_ri_low [MAX_LAYERS];
   logic signed [MU_LOW_W-1:0] mp_ir_low [MAX_LAYERS];
-  logic signed [T_PROD_W-1:0] tp_rr [MAX_LAYERS];
-  logic signed [T_PROD_W-1:0] tp_ii [MAX_LAYERS];
-  logic signed [T_PROD_W-1:0] tp_ri [MAX_LAYERS];
-  logic signed [T_PROD_W-1:0] tp_ir [MAX_LAYERS];
-  logic signed [T_PROD_W-1:0] ip_rr [MAX_LAYERS];
-  logic signed [T_PROD_W-1:0] ip_ii [MAX_LAYERS];
-  logic signed [T_PROD_W-1:0] ip_ri [MAX_LAYERS];
-  logic signed [T_PROD_W-1:0] ip_ir [MAX_LAYERS];
+  t_half_t tp_rr [MAX_LAYERS][2];
+  t_half_t tp_ii [MAX_LAYERS][2];
+  t_half_t tp_ri [MAX_LAYERS][2];
+  t_half_t tp_ir [MAX_LAYERS][2];
+  t_half_t ip_rr [MAX_LAYERS][2];
+  t_half_t ip_ii [MAX_LAYERS][2];
+  t_half_t ip_ri [MAX_LAYERS][2];
+  t_half_t ip_ir [MAX_LAYERS][2];
 
   // Updated column and row
   logic signed [MU_SUM_W-1:0] ms_re [MAX_LAYERS];
@@ -145,6 +148,11 @@ module tdm_lll_sr
       return MU_W'(-MU_MAX - 1);
     end
     return value[MU_W-1:0];
+  endfunction
+
+  // Product of the coefficient with a T entry from its two halves
+  function automatic logic signed [T_SUM_W-1:0] t_term(input t_half_t halves [2]);
+    return (T_SUM_W'(halves[1]) <<< MU_HALF) + T_SUM_W'(halves[0]);
   endfunction
 
   function automatic logic entry_outside(input logic signed [T_SUM_W-1:0] value);
@@ -240,14 +248,22 @@ module tdm_lll_sr
         mp_ii_low[lane] <= mu_w_im[lane] * $signed({1'b0, col_w_im[lane][SPLIT-1:0]});
         mp_ri_low[lane] <= mu_w_re[lane] * $signed({1'b0, col_w_im[lane][SPLIT-1:0]});
         mp_ir_low[lane] <= mu_w_im[lane] * $signed({1'b0, col_w_re[lane][SPLIT-1:0]});
-        tp_rr[lane] <= mu_t_re[lane] * col_t_re[lane];
-        tp_ii[lane] <= mu_t_im[lane] * col_t_im[lane];
-        tp_ri[lane] <= mu_t_re[lane] * col_t_im[lane];
-        tp_ir[lane] <= mu_t_im[lane] * col_t_re[lane];
-        ip_rr[lane] <= mu_t_re[lane] * row_ti_re[lane];
-        ip_ii[lane] <= mu_t_im[lane] * row_ti_im[lane];
-        ip_ri[lane] <= mu_t_re[lane] * row_ti_im[lane];
-        ip_ir[lane] <= mu_t_im[lane] * row_ti_re[lane];
+        tp_rr[lane][0] <= $signed({1'b0, mu_t_re[lane][MU_HALF-1:0]}) * col_t_re[lane];
+        tp_ii[lane][0] <= $signed({1'b0, mu_t_im[lane][MU_HALF-1:0]}) * col_t_im[lane];
+        tp_ri[lane][0] <= $signed({1'b0, mu_t_re[lane][MU_HALF-1:0]}) * col_t_im[lane];
+        tp_ir[lane][0] <= $signed({1'b0, mu_t_im[lane][MU_HALF-1:0]}) * col_t_re[lane];
+        ip_rr[lane][0] <= $signed({1'b0, mu_t_re[lane][MU_HALF-1:0]}) * row_ti_re[lane];
+        ip_ii[lane][0] <= $signed({1'b0, mu_t_im[lane][MU_HALF-1:0]}) * row_ti_im[lane];
+        ip_ri[lane][0] <= $signed({1'b0, mu_t_re[lane][MU_HALF-1:0]}) * row_ti_im[lane];
+        ip_ir[lane][0] <= $signed({1'b0, mu_t_im[lane][MU_HALF-1:0]}) * row_ti_re[lane];
+        tp_rr[lane][1] <= $signed(mu_t_re[lane][MU_W-1:MU_HALF]) * col_t_re[lane];
+        tp_ii[lane][1] <= $signed(mu_t_im[lane][MU_W-1:MU_HALF]) * col_t_im[lane];
+        tp_ri[lane][1] <= $signed(mu_t_re[lane][MU_W-1:MU_HALF]) * col_t_im[lane];
+        tp_ir[lane][1] <= $signed(mu_t_im[lane][MU_W-1:MU_HALF]) * col_t_re[lane];
+        ip_rr[lane][1] <= $signed(mu_t_re[lane][MU_W-1:MU_HALF]) * row_ti_re[lane];
+        ip_ii[lane][1] <= $signed(mu_t_im[lane][MU_W-1:MU_HALF]) * row_ti_im[lane];
+        ip_ri[lane][1] <= $signed(mu_t_re[lane][MU_W-1:MU_HALF]) * row_ti_im[lane];
+        ip_ir[lane][1] <= $signed(mu_t_im[lane][MU_W-1:MU_HALF]) * row_ti_re[lane];
       end
     end
   end
@@ -270,10 +286,10 @@ module tdm_lll_sr
       for (int lane = 0; lane < MAX_LAYERS; lane++) begin
         upd_w_re[lane] <= sat_work(ms_re[lane]);
         upd_w_im[lane] <= sat_work(ms_im[lane]);
-        tn_re[lane] <= T_SUM_W'(tgt_t_re[lane]) - (T_SUM_W'(tp_rr[lane]) - T_SUM_W'(tp_ii[lane]));
-        tn_im[lane] <= T_SUM_W'(tgt_t_im[lane]) - (T_SUM_W'(tp_ri[lane]) + T_SUM_W'(tp_ir[lane]));
-        in_re[lane] <= T_SUM_W'(tgt_ti_re[lane]) + (T_SUM_W'(ip_rr[lane]) - T_SUM_W'(ip_ii[lane]));
-        in_im[lane] <= T_SUM_W'(tgt_ti_im[lane]) + (T_SUM_W'(ip_ri[lane]) + T_SUM_W'(ip_ir[lane]));
+        tn_re[lane] <= T_SUM_W'(tgt_t_re[lane]) - t_term(tp_rr[lane]) + t_term(tp_ii[lane]);
+        tn_im[lane] <= T_SUM_W'(tgt_t_im[lane]) - t_term(tp_ri[lane]) - t_term(tp_ir[lane]);
+        in_re[lane] <= T_SUM_W'(tgt_ti_re[lane]) + t_term(ip_rr[lane]) - t_term(ip_ii[lane]);
+        in_im[lane] <= T_SUM_W'(tgt_ti_im[lane]) + t_term(ip_ri[lane]) + t_term(ip_ir[lane]);
       end
     end
   end
