@@ -82,13 +82,15 @@ These names and signatures are stable, so unit testbenches can import them.
        ``Qh`` (``(8, 8, 2)``, row ``j`` is ``Q1^H`` row ``j``), ``s``, ``reg`` (8 ints),
        ``gain``, ``rank_def`` and ``erased``. An erased PRB is all zero, ``perm`` and
        ``gain`` included
-   * - ``lll(qr_state, job)``
+   * - ``lll(qr_state, job, recomputed=False)``
      - ``PrbState``, the ``QrState`` fields plus ``R_red``, ``Qh_red``, ``s_red``, ``T``,
-       ``T_inv``, ``rcp_red``, ``swaps``, ``capped`` (the cap ended the loop) and
-       ``overflow``. ``prb_capped`` is the header flag, the OR of the two. With
-       ``lll_en = 0`` or one layer the reduced fields equal the QR ones and ``T = I``
-   * - ``prepare(H, nvar, job, erased=False)``
-     - ``lll(qr(...), job)``
+       ``T_inv``, ``rcp_red``, ``swaps``, ``capped`` (the cap ended the loop),
+       ``overflow``, ``recomputed`` and ``W_work`` (the working ``W`` at the end).
+       ``prb_capped`` is the header flag, the OR of ``capped`` and ``overflow``. With
+       ``recomputed`` set the loop runs with the cap ``min(swap_cap, RECOMPUTE_CAP)``.
+       With ``lll_en = 0`` or one layer the reduced fields equal the QR ones and ``T = I``
+   * - ``prepare(H, nvar, job, erased=False, recomputed=False)``
+     - ``lll(qr(...), job, recomputed)``
    * - ``zero_state(layers)``
      - the state of an erased PRB
    * - ``frontend(state, y)``
@@ -115,14 +117,16 @@ them against literal scalar forms of the numerics document.
 Transaction model
 -----------------
 
-``transaction.run_job(job, prbs, cfg, tightened, aborted_from, accepted)`` gives the
+``transaction.run_job(job, prbs, cfg, tightened, aborted_from, accepted, recomputed)`` gives the
 expected ``OutRe`` list of a job in output order and its completion ``Record``. Each PRB
 is a ``PrbInput`` with the channel, ``nvar`` and 144 received vectors, and with the
 errors to inject: ``ch_erased`` (channel framing or channel-buffer parity), ``re_erased``
 (RE framing), ``re_parity`` (RE indices read with an RE-buffer parity error) and
 ``state_parity`` (one hit recomputes the PRB, a second erases it). Whether an RE is
 tightened depends on timing, so you pass the flags read from the output in
-``tightened``. For an abort, REs from index ``aborted_from`` on leave erased with the
+``tightened``. In the same way, ``recomputed`` takes the per-PRB recomputed flags read
+from the output, which select the recompute swap cap. Without it the flags follow
+``state_parity``. For an abort, REs from index ``aborted_from`` on leave erased with the
 aborted flag, and the job ends after ``accepted`` REs.
 
 ``JobResult.beats()`` packs the REs into output beats with ``tdata``, ``tkeep``,
@@ -193,6 +197,13 @@ bit-true and floating-point LLL, the mapping against py3gpp ``nrSymbolModulate``
 signs against py3gpp ``nrSymbolDemodulate`` on an identity channel (QPSK and 16QAM, the
 modulations it supports), the beats, the framing rules and the job model, and they run
 both scripts below in their quick mode.
+
+The size-reduction invariant is checked on the working ``W`` of every PRB that did not
+overflow, exactly (``2|part| <= W[q][q].re``). On the
+written ``R_red`` the same check allows one LSB, ``2|part| <= R_red[q][q].re + 1``,
+because both sides are rounded to .12. A rank-deficient 6-layer PRB with diagonals near
+the pivot floor (about 2^-9) was found that needs a second correction, so the invariant
+does not hold for every PRB (see the known issues). The tests draw no such PRB.
 
 Sweep points
 ------------
@@ -367,14 +378,18 @@ errors, so a point where the baseline makes no error is met only when the model 
 none either. Every point with fewer than 100 errors from either detector is named, and
 misses are printed on a list. The exit status is 1 when there is a miss.
 
-Run ``python3 dv/model/accuracy.py --full`` for the full measurement (2,000 channel
-draws per point) and ``python3 dv/model/accuracy.py --quick`` for the quick mode of a
-few seconds that the test suite runs. ``--channels``, ``--seed`` and ``--workers`` are
-also accepted.
+You run the full measurement with ``make accuracy``, which calls
+``python3 dv/model/accuracy.py --full`` (3,000 channel draws or 48,000 vectors per point,
+the size of the operating-point study). ``python3 dv/model/accuracy.py --quick`` is the
+quick mode of a few seconds that the test suite runs. ``--channels``, ``--seed`` and
+``--workers`` are also accepted. Where neither detector errs, the script prints the
+rule-of-three bound, the BER below which both detectors lie with 95 % confidence
+(3 over the bit count).
 
-The results below were measured with ``python3 dv/model/accuracy.py --full`` (seed 1,
-2,000 channel draws or 32,000 vectors per point, 8 minutes on a shared 8-core machine).
-The channel draws are the first 2,000 of the operating-point study.
+The results below were measured with ``make accuracy`` (seed 1, 48,000 vectors per point,
+run as ``accuracy.py --full --workers 4``, 8 minutes on a shared 8-core machine). The
+channel draws are those of the operating-point study. The bit-true model includes the
+one-half correction of the final size reduction.
 
 .. list-table::
    :header-rows: 1
@@ -384,68 +399,74 @@ The channel draws are the first 2,000 of the operating-point study.
      - QRM-MLD M
      - bits
      - model errors
-     - model BER
      - QRM-MLD errors
+     - ratio
      - limit
      - result
    * - 4x4 QPSK 16 dB
      - 0.5
      - 8
-     - 256,000
+     - 384,000
      - 0
      - 0
-     - 0
+     - BER of both below 7.8e-6
      - 1.5
      - met
    * - 4x4 16QAM 21 dB
      - 0.5
      - 16
-     - 512,000
+     - 768,000
      - 0
      - 0
-     - 0
+     - BER of both below 3.9e-6
      - 1.5
      - met
    * - 4x4 64QAM 26 dB
      - 0.5
      - 64
-     - 768,000
+     - 1,152,000
      - 0
      - 0
-     - 0
+     - BER of both below 2.6e-6
      - 1.5
      - met
    * - 8x8 QPSK 13 dB
      - 0.5
      - 16
-     - 512,000
+     - 768,000
      - 0
      - 0
-     - 0
+     - BER of both below 3.9e-6
      - 4
      - met
    * - 8x8 16QAM 18 dB
      - 0.5
      - 64
-     - 1,024,000
+     - 1,536,000
      - 0
      - 0
-     - 0
+     - BER of both below 2.0e-6
      - 4
      - met
    * - 8x8 64QAM 23 dB
      - 4.0
      - 128
-     - 1,536,000
+     - 2,304,000
+     - 103
      - 0
-     - 0
-     - 0
+     - unbounded (model BER 4.5e-5)
      - 4
-     - met
+     - missed
 
-At these points both detectors make very few errors, so no point reaches 100 errors from
-both detectors and the ratio is not resolved anywhere. Every point is met only in the
-sense that neither detector erred in the bits that were run.
+At five points neither detector erred, so the ratio is not resolved there and only the
+bound above is known. At 8x8 64QAM 23 dB the target is missed. The 103 model errors fall
+in 4 REs of 2 channel draws (draws 2615 and 2627, with condition numbers of ``H`` of 135
+and 284), each of those REs losing 24 to 28 of its 48 bits. On the same draws the
+floating-point detector with the same ``M``, ``C`` and LLL, and QRM-MLD, make no error,
+and the bit-true model with fixed expansion makes the same errors. The loss therefore
+comes from the fixed-point arithmetic of the detector on ill-conditioned channels, and
+not from the choice of ``C``. The same draws give the same errors without the one-half
+correction.
 
 An earlier run, with the QR pivot floor at a diagonal of 2^-5, missed at 8x8 64QAM 23 dB
 with 62 model errors and none from QRM-MLD. The errors came from two channel draws that

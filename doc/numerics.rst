@@ -354,13 +354,30 @@ The effective variant of the reference thesis (section 3.5, Table 3.3) reduces o
       Otherwise swap at ``p``, add one to the counter and set ``p = max(p - 1, 1)``.
 
 2. Final size reduction: for ``k = 1 .. L-1`` in increasing order and, within each
-   ``k``, for ``q = k-1`` down to 0, run ``SR(q, k)``.
+   ``k``, for ``q = k-1`` down to 0, run ``SR(q, k)`` and then the one-half correction
+   of the same pair.
 
-A cap of 0 therefore allows no swap, and the counter never exceeds 255. The cap ends
+The one-half correction removes what the rounded reciprocal ``rc[q]`` can leave behind,
+a part of ``W[q][k]`` just above half the diagonal. With ``d = W[q][q].re``, each part
+``x`` of ``W[q][k]`` gives the correction part ``sign(x)`` (+1 or -1) when ``2|x| > d``,
+and 0 otherwise. A nonzero correction ``mu_c`` is applied once, by steps 3 and 4 of
+``SR(q, k)`` with ``mu = mu_c`` and the same saturation and overflow check. An overflow
+of the correction ends everything as an ``SR`` overflow does. The loop never runs the
+correction. In a PRB that did not overflow, it leaves every part of ``W[q][k]`` with
+``q < k`` at ``2|part| <= W[q][q].re``, unless ``SR(q, k)`` left a part above one and a
+half diagonals. That can happen with a large coefficient on a diagonal near the pivot
+floor, and the single correction then leaves the part above one half.
+
+A cap of 0 allows no swap, and the counter never exceeds 255. The cap ends
 only the loop, so a capped PRB still gets the final size reduction. An overflow in any
 ``SR`` step ends everything at once: the loop and the final size reduction are skipped
 from there on, and the output is the basis that the last applied step left, which still
 satisfies ``W = G R T`` with ``T`` unimodular. For ``L = 1`` nothing runs.
+
+A PRB recomputed after a state parity error runs the loop with the cap
+``min(cap, 16)``. When that cap ends the loop, the PRB is capped exactly as with the
+descriptor's cap, and a recomputed PRB that needs no more than 16 swaps comes out as
+before.
 
 Output
 ^^^^^^

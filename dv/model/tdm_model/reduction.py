@@ -14,11 +14,11 @@ class _Overflow(Exception):
 
 
 class Reducer:
-    def __init__(self, state, job):
+    def __init__(self, state, job, cap):
         layers = state.layers
         self.layers = layers
         self.delta = job.delta
-        self.cap = job.swap_cap
+        self.cap = cap
         self.W = [[(int(state.R[j, k, 0]) << 4, int(state.R[j, k, 1]) << 4) for k in range(layers)]
                   for j in range(layers)]
         self.Q = [[(int(state.Qh[j, a, 0]) << 4, int(state.Qh[j, a, 1]) << 4) for a in range(8)]
@@ -39,6 +39,20 @@ class Reducer:
         mu = (sat(rnd(w[0] * m, 31 + e), MU_W), sat(rnd(w[1] * m, 31 + e), MU_W))
         if mu == (0, 0):
             return
+        self.apply(q, k, mu, "SR")
+        self.trace.append(("SR", q, k, mu))
+
+    # one-half correction after a final size reduction step
+    def correct(self, q, k):
+        d = self.W[q][q][0]
+        mu = tuple((1 if x > 0 else -1) if 2 * abs(x) > d else 0 for x in self.W[q][k])
+        if mu == (0, 0):
+            return
+        self.apply(q, k, mu, "correction")
+        self.trace.append(("correction", q, k, mu))
+
+    # steps 3 and 4 of SR(q, k) with a given coefficient
+    def apply(self, q, k, mu, step):
         layers = self.layers
         new_T = [None] * layers
         new_Ti = [None] * layers
@@ -50,6 +64,7 @@ class Reducer:
         for value in new_T + new_Ti:
             if not (T_MIN <= value[0] <= T_MAX and T_MIN <= value[1] <= T_MAX):
                 self.overflow = 1
+                self.trace.append((step + " overflow", q, k, mu))
                 raise _Overflow()
         for i in range(q + 1):
             prod = cmul(mu, self.W[i][q])
@@ -57,7 +72,6 @@ class Reducer:
         for j in range(layers):
             self.T[j][k] = new_T[j]
             self.Ti[q][j] = new_Ti[j]
-        self.trace.append(("SR", q, k, mu))
 
     def lovasz(self, p):
         a = self.W[p - 1][p]
@@ -125,15 +139,16 @@ class Reducer:
             for k in range(1, layers):
                 for q in range(k - 1, -1, -1):
                     self.size_reduce(q, k)
+                    self.correct(q, k)
         except _Overflow:
             pass
 
 
-def reduce_state(state, job):
+def reduce_state(state, job, cap=None):
     layers = state.layers
     if layers < 2:
         return state
-    reducer = Reducer(state, job)
+    reducer = Reducer(state, job, job.swap_cap if cap is None else cap)
     reducer.run()
     for j in range(layers):
         for k in range(layers):
@@ -150,4 +165,5 @@ def reduce_state(state, job):
     state.capped = reducer.capped
     state.overflow = reducer.overflow
     state.trace = reducer.trace
+    state.W_work = reducer.W
     return state
