@@ -368,6 +368,11 @@ correction. In a PRB that did not overflow, it leaves every part of ``W[q][k]`` 
 half diagonals. That can happen with a large coefficient on a diagonal near the pivot
 floor, and the single correction then leaves the part above one half.
 
+On the written values the rule reads ``2 |part| <= R_red[q][q] + 1`` for every part of
+``R_red[q][k]`` with ``q < k``. The one LSB allows for the rounding of both values to
+s18.12 (for example ``W[q][q] = 87`` and ``W[q][k] = 43`` give 5 and 3). A diagonal
+whose written value is saturated is outside the rule.
+
 A cap of 0 allows no swap, and the counter never exceeds 255. The cap ends
 only the loop, so a capped PRB still gets the final size reduction. An overflow in any
 ``SR`` step ends everything at once: the loop and the final size reduction are skipped

@@ -12,6 +12,7 @@ module tdm_lll_checker
   input logic                                        erased,
   input logic                                        core_capped,
   input logic                                        core_overflow,
+  input logic                                        core_residual,
   input tdm_cval_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0]  core_r_red,
   input tdm_cint_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0]  core_t,
   input tdm_cint_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0]  core_t_inv,
@@ -29,6 +30,8 @@ module tdm_lll_checker
   input logic                                        held_valid,
   input logic                                        writer_busy
 );
+
+  localparam logic signed [VAL_W-1:0] VAL_MAX = {1'b0, {(VAL_W - 1){1'b1}}};
 
   logic reduced;
   logic [LAYER_W-1:0] size;
@@ -76,7 +79,8 @@ module tdm_lll_checker
     return 1'b1;
   endfunction
 
-  // Size reduction, allowing for the rounding of mu and of the output
+  // Size reduction to one half, with one LSB for the rounding of the written values. A
+  // diagonal at the output limit is skipped, because its written value is saturated.
   function automatic logic size_reduced_ok(input tdm_cval_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] r,
                                            input int layers);
     for (int col = 1; col < layers; col++) begin
@@ -84,10 +88,11 @@ module tdm_lll_checker
         longint bound;
         longint part_re;
         longint part_im;
-        bound = 64 * longint'(r[row][row].re) + longint'(r[row][row].re) + 512;
-        part_re = 128 * longint'(r[row][col].re);
-        part_im = 128 * longint'(r[row][col].im);
-        if (part_re > bound || -part_re > bound || part_im > bound || -part_im > bound) begin
+        bound = longint'(r[row][row].re) + 1;
+        part_re = 2 * longint'(r[row][col].re);
+        part_im = 2 * longint'(r[row][col].im);
+        if (r[row][row].re != VAL_MAX
+            && (part_re > bound || -part_re > bound || part_im > bound || -part_im > bound)) begin
           return 1'b0;
         end
       end
@@ -127,9 +132,11 @@ module tdm_lll_checker
     result_take && !erased |-> triangular_ok(core_r_red, int'(size)))
   else $error("R_red is not upper triangular with a real positive diagonal");
 
+  // A capped PRB still runs the final pass. A PRB in which one correction left a part above
+  // one half is excluded, and the unit testbench reports such PRBs.
   a_size_reduced : assert property (@(posedge clk) disable iff (!rst_n)
-    result_take && reduced && !core_capped && !core_overflow |-> size_reduced_ok(core_r_red, int'(size)))
-  else $error("R_red is not size reduced");
+    result_take && reduced && !core_overflow && !core_residual |-> size_reduced_ok(core_r_red, int'(size)))
+  else $error("R_red is not size reduced to one half");
 
   a_lovasz : assert property (@(posedge clk) disable iff (!rst_n)
     result_take && reduced && !core_capped && !core_overflow
@@ -192,6 +199,7 @@ bind tdm_lll tdm_lll_checker u_lll_checker (
   .erased        (held.info.flags.erased),
   .core_capped   (core_capped),
   .core_overflow (core_overflow),
+  .core_residual (core_residual),
   .core_r_red    (core_r_red),
   .core_t        (core_t),
   .core_t_inv    (core_t_inv),

@@ -38,6 +38,7 @@ module tdm_lll
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   tdm_cint_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] core_t_inv;
+  logic core_residual;
   /* verilator lint_on UNUSEDSIGNAL */
   logic core_abandon;
   logic result_take;
@@ -103,6 +104,7 @@ module tdm_lll
     .done           (core_done),
     .capped         (core_capped),
     .overflow       (core_overflow),
+    .residual       (core_residual),
     .swaps          (core_swaps),
     .cycles         (core_cycles),
     .r_red          (core_r_red),

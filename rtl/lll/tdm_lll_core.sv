@@ -22,6 +22,7 @@ module tdm_lll_core
   output logic                                           done,
   output logic                                           capped,
   output logic                                           overflow,
+  output logic                                           residual,
   output logic [CAP_W-1:0]                               swaps,
   output logic [15:0]                                    cycles,
   output tdm_cval_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0]     r_red,
@@ -70,6 +71,7 @@ module tdm_lll_core
 
   state_e state;
   logic final_phase;
+  logic corrected;
 
   // Working matrices
   work_t w_re [MAX_LAYERS][MAX_LAYERS];
@@ -118,6 +120,8 @@ module tdm_lll_core
   logic sr_mu_zero;
   logic sr_applied;
   logic sr_overflow;
+  logic sr_needs_correction;
+  logic sr_correct;
   logic sr_discard;
 
   // Lovasz test
@@ -194,6 +198,9 @@ module tdm_lll_core
   // A step that overflows T is discarded, and so is everything after it
   assign sr_discard = sr_overflow && sr_applied;
 
+  // Correct a pair of the final pass once, after its own step
+  assign sr_correct = state == ST_SR_UPD && final_phase && !corrected && !sr_discard && sr_needs_correction;
+
   tdm_lll_sr #(
     .WORK_W (WORK_W)
   ) u_sr (
@@ -203,8 +210,11 @@ module tdm_lll_core
     .round            (state == ST_SR_MU),
     .product          (state == ST_SR_PROD),
     .sum              (state == ST_SR_SUM),
+    .correct          (sr_correct),
+    .row              (row_idx),
     .sel_x_re         (w_re[row_idx][col_idx]),
     .sel_x_im         (w_im[row_idx][col_idx]),
+    .sel_diag         (w_re[row_idx][row_idx]),
     .sel_rcp          (rc[row_idx]),
     .sel_col_w_re     (sr_col_w_re),
     .sel_col_w_im     (sr_col_w_im),
@@ -221,6 +231,7 @@ module tdm_lll_core
     .mu_zero          (sr_mu_zero),
     .mu_applied       (sr_applied),
     .overflow         (sr_overflow),
+    .needs_correction (sr_needs_correction),
     .new_w_re         (sr_new_w_re),
     .new_w_im         (sr_new_w_im),
     .new_t_re         (sr_new_t_re),
@@ -373,8 +384,10 @@ module tdm_lll_core
     if (!rst_n) begin
       state <= ST_IDLE;
       final_phase <= 1'b0;
+      corrected <= 1'b0;
       capped <= 1'b0;
       overflow <= 1'b0;
+      residual <= 1'b0;
       swap_count <= '0;
       cycles <= '0;
     end else if (abandon) begin
@@ -388,8 +401,10 @@ module tdm_lll_core
         ST_IDLE: begin
           if (start) begin
             final_phase <= 1'b0;
+            corrected <= 1'b0;
             capped <= 1'b0;
             overflow <= 1'b0;
+            residual <= 1'b0;
             swap_count <= '0;
             cycles <= 16'd1;
             if (enable && layers > LAYER_W'(1)) begin
@@ -422,10 +437,19 @@ module tdm_lll_core
             state <= ST_DONE;
           end else if (!final_phase) begin
             state <= ST_TEST_SEL;
-          end else if (row_idx != '0 || LAYER_W'(col_idx) + LAYER_W'(1) < size) begin
-            state <= ST_SR_SEL;
+          end else if (sr_correct) begin
+            corrected <= 1'b1;
+            state <= ST_SR_PROD;
           end else begin
-            state <= ST_DONE;
+            if (corrected && sr_needs_correction) begin
+              residual <= 1'b1;
+            end
+            corrected <= 1'b0;
+            if (row_idx != '0 || LAYER_W'(col_idx) + LAYER_W'(1) < size) begin
+              state <= ST_SR_SEL;
+            end else begin
+              state <= ST_DONE;
+            end
           end
         end
 
@@ -501,7 +525,7 @@ module tdm_lll_core
         end
 
         ST_SR_UPD: begin
-          if (final_phase) begin
+          if (final_phase && !sr_correct) begin
             if (row_idx != '0) begin
               row_idx <= row_idx - IDX_W'(1);
             end else begin

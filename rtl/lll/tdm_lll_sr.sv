@@ -13,9 +13,12 @@ module tdm_lll_sr
   input  logic                              round,
   input  logic                              product,
   input  logic                              sum,
+  input  logic                              correct,
+  input  logic [2:0]                        row,
 
   input  logic signed [WORK_W-1:0]          sel_x_re,
   input  logic signed [WORK_W-1:0]          sel_x_im,
+  input  logic signed [WORK_W-1:0]          sel_diag,
   input  tdm_rcp_t                          sel_rcp,
   input  logic signed [WORK_W-1:0]          sel_col_w_re [MAX_LAYERS],
   input  logic signed [WORK_W-1:0]          sel_col_w_im [MAX_LAYERS],
@@ -33,6 +36,7 @@ module tdm_lll_sr
   output logic                              mu_zero,
   output logic                              mu_applied,
   output logic                              overflow,
+  output logic                              needs_correction,
   output logic signed [WORK_W-1:0]          new_w_re [MAX_LAYERS],
   output logic signed [WORK_W-1:0]          new_w_im [MAX_LAYERS],
   output logic signed [TENT_W-1:0]          new_t_re [MAX_LAYERS],
@@ -65,6 +69,7 @@ module tdm_lll_sr
   // Operand of the coefficient
   work_t x_re;
   work_t x_im;
+  work_t diag;
   logic [RCP_MANT_W-1:0] mant;
   logic [AMOUNT_W-1:0] shift;
 
@@ -89,6 +94,8 @@ module tdm_lll_sr
   (* keep *) mu_t mu_w_im [MAX_LAYERS];
   (* keep *) mu_t mu_t_re [MAX_LAYERS];
   (* keep *) mu_t mu_t_im [MAX_LAYERS];
+  mu_t mu_corr_re;
+  mu_t mu_corr_im;
 
   // Column operands
   work_t col_w_re [MAX_LAYERS];
@@ -131,6 +138,8 @@ module tdm_lll_sr
   logic signed [T_SUM_W-1:0] tn_im [MAX_LAYERS];
   logic signed [T_SUM_W-1:0] in_re [MAX_LAYERS];
   logic signed [T_SUM_W-1:0] in_im [MAX_LAYERS];
+  work_t check_re;
+  work_t check_im;
 
   function automatic work_t sat_work(input logic signed [MU_SUM_W-1:0] value);
     if (value > MU_SUM_W'(WORK_MAX)) begin
@@ -159,11 +168,24 @@ module tdm_lll_sr
     return value > T_SUM_W'(127) || value < -T_SUM_W'(128);
   endfunction
 
+  // Correction part: the sign of x when 2|x| is above the diagonal
+  function automatic mu_t correction(input work_t value, input work_t limit);
+    logic signed [WORK_W:0] twice;
+    twice = {value, 1'b0};
+    if (twice > (WORK_W + 1)'(limit)) begin
+      return MU_W'(1);
+    end else if (twice < -(WORK_W + 1)'(limit)) begin
+      return -MU_W'(1);
+    end
+    return '0;
+  endfunction
+
   // Register the operand
   always_ff @(posedge clk) begin
     if (load_operand) begin
       x_re <= sel_x_re;
       x_im <= sel_x_im;
+      diag <= sel_diag;
       mant <= sel_rcp.mant;
       shift <= AMOUNT_W'(7'sd31 + sel_rcp.shift);
     end
@@ -194,18 +216,21 @@ module tdm_lll_sr
               && !biased_im[BIASED_W-1] && LIMIT_W'(biased_im) < coef_limit;
   end
 
+  assign mu_corr_re = correction(check_re, diag);
+  assign mu_corr_im = correction(check_im, diag);
+  assign needs_correction = mu_corr_re != '0 || mu_corr_im != '0;
   assign mu_applied = mu_re != '0 || mu_im != '0;
 
   // Register the coefficient and the operands of the update
   always_ff @(posedge clk) begin
-    if (round) begin
-      mu_re <= mu_next_re;
-      mu_im <= mu_next_im;
+    if (round || correct) begin
+      mu_re <= round ? mu_next_re : mu_corr_re;
+      mu_im <= round ? mu_next_im : mu_corr_im;
       for (int lane = 0; lane < MAX_LAYERS; lane++) begin
-        mu_w_re[lane] <= mu_next_re;
-        mu_w_im[lane] <= mu_next_im;
-        mu_t_re[lane] <= mu_next_re;
-        mu_t_im[lane] <= mu_next_im;
+        mu_w_re[lane] <= round ? mu_next_re : mu_corr_re;
+        mu_w_im[lane] <= round ? mu_next_im : mu_corr_im;
+        mu_t_re[lane] <= round ? mu_next_re : mu_corr_re;
+        mu_t_im[lane] <= round ? mu_next_im : mu_corr_im;
       end
     end
   end
@@ -223,15 +248,25 @@ module tdm_lll_sr
     end
   end
 
+  // Keep the target column current, so that a correction starts from the updated values
   always_ff @(posedge clk) begin
-    if (round) begin
-      for (int lane = 0; lane < MAX_LAYERS; lane++) begin
+    for (int lane = 0; lane < MAX_LAYERS; lane++) begin
+      if (round) begin
         tgt_w_re[lane] <= sel_tgt_w_re[lane];
         tgt_w_im[lane] <= sel_tgt_w_im[lane];
         tgt_t_re[lane] <= sel_tgt_t_re[lane];
         tgt_t_im[lane] <= sel_tgt_t_im[lane];
         tgt_ti_re[lane] <= sel_tgt_ti_re[lane];
         tgt_ti_im[lane] <= sel_tgt_ti_im[lane];
+      end else if (correct && mu_applied) begin
+        if (lane <= int'(row)) begin
+          tgt_w_re[lane] <= upd_w_re[lane];
+          tgt_w_im[lane] <= upd_w_im[lane];
+        end
+        tgt_t_re[lane] <= new_t_re[lane];
+        tgt_t_im[lane] <= new_t_im[lane];
+        tgt_ti_re[lane] <= new_ti_re[lane];
+        tgt_ti_im[lane] <= new_ti_im[lane];
       end
     end
   end
@@ -280,7 +315,7 @@ module tdm_lll_sr
     end
   end
 
-  // Register the new values
+  // Register the new values and the entry that the correction looks at
   always_ff @(posedge clk) begin
     if (sum) begin
       for (int lane = 0; lane < MAX_LAYERS; lane++) begin
@@ -291,6 +326,11 @@ module tdm_lll_sr
         in_re[lane] <= T_SUM_W'(tgt_ti_re[lane]) + t_term(ip_rr[lane]) - t_term(ip_ii[lane]);
         in_im[lane] <= T_SUM_W'(tgt_ti_im[lane]) + t_term(ip_ri[lane]) + t_term(ip_ir[lane]);
       end
+      check_re <= sat_work(ms_re[row]);
+      check_im <= sat_work(ms_im[row]);
+    end else if (round) begin
+      check_re <= x_re;
+      check_im <= x_im;
     end
   end
 

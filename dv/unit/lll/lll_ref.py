@@ -52,9 +52,14 @@ class Result:
     pass
 
 
-def lll(r, qh, s, rcp, layers, delta, cap, enable=True, erased=False):
+RECOMPUTE_SWAP_CAP = 16
+
+
+def lll(r, qh, s, rcp, layers, delta, cap, enable=True, erased=False, recompute=False):
     """r[j][k], qh[j][a], s[j] as (re, im) integer pairs; rcp[j] as (mant, shift)."""
     size = layers
+    if recompute:
+        cap = min(cap, RECOMPUTE_SWAP_CAP)
     w = [[(r[j][k][0] << 4, r[j][k][1] << 4) for k in range(8)] for j in range(8)]
     q = [[(qh[j][a][0] << 4, qh[j][a][1] << 4) for a in range(8)] for j in range(8)]
     sv = [(s[j][0] << 4, s[j][1] << 4) for j in range(8)]
@@ -66,12 +71,42 @@ def lll(r, qh, s, rcp, layers, delta, cap, enable=True, erased=False):
     res.capped = False
     res.overflow = False
     res.size_steps = 0
+    res.corrections = 0
+    res.residual = []
+    res.hits = {'mu': 0, 'update': 0, 'rotation': 0, 'output': 0}
+
+    def count(name, values, width):
+        if any(value != sat(value, width) for value in values):
+            res.hits[name] += 1
 
     def size_reduce(row, col):
         mant, shift = rc[row]
         x = w[row][col]
-        mu = (sat(rnd(x[0] * mant, 31 + shift), 16), sat(rnd(x[1] * mant, 31 + shift), 16))
+        raw = (rnd(x[0] * mant, 31 + shift), rnd(x[1] * mant, 31 + shift))
+        count('mu', raw, 16)
+        mu = csat(raw, 16)
         res.size_steps += 1
+        return apply(row, col, mu)
+
+    def half_part(x, d):
+        if 2 * abs(x) <= d:
+            return 0
+        return 1 if x > 0 else -1
+
+    # One-half correction of a pair of the final pass
+    def correct(row, col):
+        d = w[row][row][0]
+        mu = (half_part(w[row][col][0], d), half_part(w[row][col][1], d))
+        if mu == (0, 0):
+            return True
+        res.corrections += 1
+        if not apply(row, col, mu):
+            return False
+        if (half_part(w[row][col][0], d), half_part(w[row][col][1], d)) != (0, 0):
+            res.residual.append((row, col, w[row][col], d))
+        return True
+
+    def apply(row, col, mu):
         if mu == (0, 0):
             return True
         new_w = [csat((w[i][col][0] - cmul(mu, w[i][row])[0],
@@ -84,6 +119,7 @@ def lll(r, qh, s, rcp, layers, delta, cap, enable=True, erased=False):
         if any(v < -128 or v > 127 for v in parts):
             res.overflow = True
             return False
+        count('update', [w[i][col][part] - cmul(mu, w[i][row])[part] for i in range(row + 1) for part in (0, 1)], 24)
         for i in range(row + 1):
             w[i][col] = new_w[i]
         for j in range(size):
@@ -94,6 +130,7 @@ def lll(r, qh, s, rcp, layers, delta, cap, enable=True, erased=False):
     def rotate(ga, gc, x, y):
         top = crnd((cmulc(ga, x)[0] + gc * y[0], cmulc(ga, x)[1] + gc * y[1]), 16)
         bottom = crnd((gc * x[0] - cmul(ga, y)[0], gc * x[1] - cmul(ga, y)[1]), 16)
+        count('rotation', top + bottom, 24)
         return csat(top, 24), csat(bottom, 24)
 
     def swap(p, a, b, c, n2):
@@ -143,13 +180,17 @@ def lll(r, qh, s, rcp, layers, delta, cap, enable=True, erased=False):
         if running:
             for col in range(1, size):
                 for row in range(col - 1, -1, -1):
-                    if not size_reduce(row, col):
+                    if not size_reduce(row, col) or not correct(row, col):
                         running = False
                         break
                 if not running:
                     break
 
     mask = lambda j, k: j < size and k < size
+    for j in range(size):
+        values = [part for k in range(size) for part in crnd(w[j][k], 4)]
+        values += [part for a in range(8) for part in crnd(q[j][a], 4)] + list(crnd(sv[j], 4))
+        count('output', values, 18)
     res.r_red = [[csat(crnd(w[j][k], 4), 18) if mask(j, k) else (0, 0) for k in range(8)] for j in range(8)]
     res.qh_red = [[csat(crnd(q[j][a], 4), 18) if j < size else (0, 0) for a in range(8)] for j in range(8)]
     res.s_red = [csat(crnd(sv[j], 4), 18) if j < size else (0, 0) for j in range(8)]

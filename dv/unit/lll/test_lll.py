@@ -34,8 +34,8 @@ class Prb:
         self.prb = prb
         self.qr_state = qr_state
         self.recompute = recompute
-        self.reduced = bittrue.lll(qr_state, job)
-        check_against_reference(job, qr_state, self.reduced)
+        self.reduced = bittrue.lll(qr_state, job, recomputed=bool(recompute))
+        self.ref = check_against_reference(job, qr_state, self.reduced, recompute)
         self.packed = lll_entry.pack_qr_state(job, prb, qr_state, recompute)
         self.words = lll_entry.expected_words(job, prb, qr_state, self.reduced, recompute)
 
@@ -44,19 +44,37 @@ def as_pairs(array):
     return [[tuple(int(part) for part in entry) for entry in row] for row in array]
 
 
-def check_against_reference(job, qr_state, reduced):
+def check_against_reference(job, qr_state, reduced, recompute=0):
     """The model's LLL must agree with the testbench's own reading of the numerics."""
     ref = lll_ref.lll(as_pairs(qr_state.R), as_pairs(qr_state.Qh),
                       [tuple(int(part) for part in entry) for entry in qr_state.s],
                       [tuple(int(part) for part in entry) for entry in qr_state.rcp],
                       job.layers, job.delta, job.swap_cap,
-                      enable=bool(job.lll_en), erased=bool(qr_state.erased))
+                      enable=bool(job.lll_en), erased=bool(qr_state.erased), recompute=bool(recompute))
     assert as_pairs(reduced.R_red) == ref.r_red, "model and reference differ in R_red"
     assert as_pairs(reduced.Qh_red) == ref.qh_red, "model and reference differ in Qh_red"
     assert as_pairs(reduced.T) == ref.t, "model and reference differ in T"
     assert [tuple(int(part) for part in entry) for entry in reduced.s_red] == ref.s_red
     assert [tuple(int(part) for part in entry) for entry in reduced.rcp_red] == ref.rcp_red
     assert bool(reduced.capped) == ref.capped and bool(reduced.overflow) == ref.overflow
+    if reduced.W_work is not None:
+        size = job.layers
+        assert [[tuple(entry) for entry in row] for row in reduced.W_work] == \
+            [row[:size] for row in ref.w[:size]], "model and reference differ in the working W"
+    check_half(job, ref)
+    return ref
+
+
+def check_half(job, ref):
+    """Every part above the diagonal of the exact W is at most half its diagonal."""
+    if ref.overflow or not job.lll_en:
+        return
+    for col in range(1, job.layers):
+        for row in range(col):
+            d = ref.w[row][row][0]
+            for part in ref.w[row][col]:
+                assert 2 * abs(part) <= d, (f"W[{row}][{col}] = {ref.w[row][col]} is above half of "
+                                            f"W[{row}][{row}] = {d} after the final pass")
 
 
 class Bench:
@@ -158,7 +176,8 @@ def compare(log, prbs, entries):
             assert got == want, (f"PRB {number} (layers {item.job.layers}, delta {item.job.delta}, "
                                  f"cap {item.job.swap_cap}): {lll_entry.describe_word(address)} "
                                  f"is {got:#011x}, model {want:#011x}")
-    log.info("%d entries match the model word for word", len(entries))
+    log.info("%d entries match the model word for word, with %d one-half corrections", len(entries),
+             sum(item.ref.corrections for item in prbs))
 
 
 def make_job(layers=8, delta=99, cap=255, lll_en=1, seq=0, tag=0x21, mods=None):
