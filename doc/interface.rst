@@ -619,6 +619,11 @@ Bits 23 and 31:26 of ``DESC0``, bits 15:9 and 31:25 of ``DESC1`` and bits 31:8 o
 ``DESC3`` are reserved and must be zero. Modulation codes of layers at or above
 ``layers`` are carried and ignored.
 
+A PRB that is recomputed after a state-buffer parity error is reduced with at most 16
+swaps, even when ``swap_cap`` is larger, so that the recompute fits the recovery time.
+When these 16 swaps end its loop, the PRB is flagged capped and ``EV_LLL_CAP`` is raised
+as for ``swap_cap``.
+
 A push is accepted when the queue has room, a status-ring slot is free and every field is
 in range. A push that is accepted adds the job to the queue and reserves a slot in the
 status ring for its completion record. The slot stays reserved until you remove the

@@ -472,6 +472,33 @@ Note that a flush withdraws words that were offered but not taken on ``qr_o`` an
 ``state_wr``, which the stream rules otherwise forbid. A redone PRB raises its events
 (channel parity, rank deficiency, swap cap, ``T`` overflow) again.
 
+Swap cap of a recompute
+~~~~~~~~~~~~~~~~~~~~~~~
+
+tdm_lll reduces a PRB with ``info.recompute`` set with the swap cap
+``min(swap_cap, RECOMPUTE_SWAP_CAP)``, where ``RECOMPUTE_SWAP_CAP`` is 16 and is a
+constant of tdm_lll. Without it, a recompute of a PRB that needs many swaps could take
+longer than the recovery time allows, because one swap costs about 20 engine cycles and
+the descriptor allows up to 255 swaps. When the cap of 16 ends the loop, the PRB is
+flagged capped and ``EV_LLL_CAP`` is raised exactly as for the descriptor's cap. A PRB
+that needs at most 16 swaps is recomputed to the same entry as before.
+
+The unit testbench (``make test TESTS=lll_unit``) recomputes the six heaviest of 160
+Rayleigh channels at 8x8 64QAM, 23 dB and delta 0.99 with a swap cap of 255. These need
+32 to 45 swaps without the cap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - cycles
+   * - engine cycles of a recompute capped at 16 swaps, maximum (mean)
+     - 767 (757.7)
+   * - engine cycles of the two heaviest channels without the cap
+     - 1,850 and 1,531
+   * - tdm_qr cycles of an 8-layer PRB (section "Cycle budget" of tdm_qr)
+     - 339
+
 Checks
 ~~~~~~
 

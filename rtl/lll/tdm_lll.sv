@@ -11,6 +11,10 @@ module tdm_lll
   tdm_ctl_if.unit            ctl
 );
 
+  // A recomputed PRB gets at most this many swaps, so that a parity hit on a PRB that needs
+  // many swaps still recovers within the specification's limit
+  localparam logic [CAP_W-1:0] RECOMPUTE_SWAP_CAP = CAP_W'(16);
+
   // Input PRB, kept for the writer while the engine works on it
   tdm_qr_state_t in_data;
   // The unreduced reciprocals are not part of the state entry
@@ -21,6 +25,7 @@ module tdm_lll
   logic in_take;
   logic in_dead;
   logic in_start;
+  logic [CAP_W-1:0] in_cap;
   logic held_dead;
 
   // Engine
@@ -65,6 +70,8 @@ module tdm_lll
   assign held_dead = ctl.ended[held.info.job.seq];
   assign qr_i.ready = core_idle && !held_valid;
   assign in_start = in_take && !in_dead && !pre.flush;
+  assign in_cap = (in_data.info.recompute && in_data.info.job.swap_cap > RECOMPUTE_SWAP_CAP)
+                  ? RECOMPUTE_SWAP_CAP : in_data.info.job.swap_cap;
 
   // Take the next PRB unless its job has ended or tdm_qr flushes
   always_ff @(posedge clk) begin
@@ -95,7 +102,7 @@ module tdm_lll
     .enable         (in_data.info.job.lll_en && !in_data.info.flags.erased),
     .layers         (in_data.info.job.layers),
     .delta          (in_data.info.job.delta),
-    .cap            (in_data.info.job.swap_cap),
+    .cap            (in_cap),
     .r_in           (in_data.r),
     .qh_in          (in_data.qh),
     .s_in           (in_data.s),

@@ -362,3 +362,39 @@ async def test_ended_job(dut):
     await bench.drain(len(live))
     assert bench.drops == 1, f"{bench.drops} drop words"
     compare(dut._log, live, bench.entries)
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_recompute_cap(dut):
+    """A recomputed PRB gets at most 16 swaps, with the cap event, and its cycles are measured."""
+    bench = Bench(dut, ready_probability=1.0, seed=17)
+    await bench.start()
+    rng = np.random.default_rng(17)
+    job = make_job(cap=255, delta=99, seq=9, tag=0x90)
+    candidates = [rayleigh_prb(rng, job, prb) for prb in range(160)]
+    heavy = sorted(candidates, key=lambda item: item.reduced.swaps, reverse=True)[:6]
+    assert heavy[-1].reduced.swaps > lll_ref.RECOMPUTE_SWAP_CAP, "too few heavy channels"
+    dut._log.info("heaviest channels need %s swaps without the recompute cap",
+                  [item.reduced.swaps for item in heavy])
+    small_job = make_job(cap=3, delta=99, seq=10, tag=0xA0)
+    prbs = [Prb(job, item.prb, item.qr_state, recompute=1) for item in heavy]
+    prbs += [Prb(job, item.prb, item.qr_state) for item in heavy[:2]]
+    prbs += [Prb(small_job, item.prb, item.qr_state, recompute=1) for item in heavy[:2]]
+    await send_all(bench, prbs)
+    await bench.drain(len(prbs))
+    compare(dut._log, prbs, bench.entries)
+
+    # Cap of 16 for a recompute, the descriptor's cap below it, and the cap event
+    for item, swaps in zip(prbs, bench.swaps):
+        limit = min(item.job.swap_cap, lll_ref.RECOMPUTE_SWAP_CAP) if item.recompute else item.job.swap_cap
+        assert swaps == item.ref.swaps, f"PRB {item.prb}: {swaps} swaps, reference {item.ref.swaps}"
+        assert swaps <= limit, f"PRB {item.prb}: {swaps} swaps, cap {limit}"
+        assert bool(item.reduced.capped) == (item.recompute == 1 or item.job.swap_cap < 255)
+    cap_events = [info for hits, info in bench.events if hits & (1 << EV_LLL_CAP)]
+    expected = [(item.job.tag << 9) | item.prb for item in prbs if item.reduced.capped]
+    assert cap_events == expected, f"cap events {cap_events}, expected {expected}"
+    recomputes = [cycles for item, cycles in zip(prbs, bench.cycles) if item.recompute and item.job is job]
+    normal = [cycles for item, cycles in zip(prbs, bench.cycles) if not item.recompute]
+    dut._log.info("engine cycles of a recompute capped at 16 swaps: max %d, mean %.1f",
+                  max(recomputes), sum(recomputes) / len(recomputes))
+    dut._log.info("engine cycles of the same channels without the cap: %s", normal)
