@@ -32,7 +32,8 @@ module tdm_lll_tb_top
 
   output logic [15:0]                   prb_cycles,
   output logic [CAP_W-1:0]              prb_swaps,
-  output logic                          prb_measured
+  output logic                          prb_measured,
+  output logic                          engine_busy
 );
 
   tdm_stream_if #(.T(tdm_qr_state_t)) qr_link ();
@@ -80,5 +81,6 @@ module tdm_lll_tb_top
   assign prb_cycles = u_lll.prb_cycles;
   assign prb_swaps = u_lll.prb_swaps;
   assign prb_measured = u_lll.prb_measured;
+  assign engine_busy = !u_lll.core_idle && !u_lll.core_done;
 
 endmodule

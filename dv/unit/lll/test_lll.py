@@ -112,6 +112,9 @@ class Bench:
         while True:
             await RisingEdge(dut.clk)
             self.clock += 1
+            if not int(dut.rst_n.value):
+                self.current = {}
+                continue
             valid = int(dut.wr_valid.value)
             ready = int(dut.wr_ready.value)
             if valid and ready:
@@ -398,3 +401,35 @@ async def test_recompute_cap(dut):
     dut._log.info("engine cycles of a recompute capped at 16 swaps: max %d, mean %.1f",
                   max(recomputes), sum(recomputes) / len(recomputes))
     dut._log.info("engine cycles of the same channels without the cap: %s", normal)
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_reset_mid_traffic(dut):
+    """A reset while the engine reduces and the writer writes, then a PRB in the first cycle after it."""
+    bench = Bench(dut, ready_probability=0.7, seed=18)
+    await bench.start()
+    rng = np.random.default_rng(18)
+    job = make_job(seq=11, tag=0xB0)
+    before = [rayleigh_prb(rng, job, prb) for prb in range(4)]
+    after = [rayleigh_prb(rng, job, prb) for prb in range(4, 10)]
+    sender = cocotb.start_soon(send_all(bench, before))
+
+    # Wait for an entry that is part written while the engine reduces the next PRB
+    waited = 0
+    while not (len(bench.current) >= 40 and int(dut.engine_busy.value)):
+        await RisingEdge(dut.clk)
+        waited += 1
+        assert waited < 40000, "never had the engine and the writer busy at once"
+    sender.cancel()
+    kept = len(bench.entries)
+    dut._log.info("reset with %d words of entry %d written and the engine busy", len(bench.current), kept)
+    dut.rst_n.value = 0
+    dut.qr_valid.value = 0
+    await ClockCycles(dut.clk, 3)
+
+    # Offer the next PRB in the first cycle after reset
+    dut.rst_n.value = 1
+    await send_all(bench, after)
+    await bench.drain(kept + len(after))
+    compare(dut._log, before[:kept] + after, bench.entries)
+    assert bench.drops == 0, f"{bench.drops} drop words"
