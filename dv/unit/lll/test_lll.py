@@ -433,3 +433,120 @@ async def test_reset_mid_traffic(dut):
     await bench.drain(kept + len(after))
     compare(dut._log, before[:kept] + after, bench.entries)
     assert bench.drops == 0, f"{bench.drops} drop words"
+
+
+def diagonal_entry(value):
+    """A diagonal of value/4096 and its reciprocal, by the rule of tdm_qr for the norm 16 value^2."""
+    mant, exponent, normalized = lll_ref.rsqrt(16 * value * value)
+    return lll_ref.sat(lll_ref.rnd(normalized * mant, 31 - exponent), 18), (mant, exponent - 14)
+
+
+def crafted_state(seed):
+    """An upper triangular R near the limits of its format, with diagonals down to 1 LSB."""
+    rng = random.Random(seed)
+    layers = rng.randrange(2, 9)
+    style = rng.choice(["tiny", "floor"])
+    top = (1 << 17) - 1
+    r = np.zeros((8, 8, 2), dtype=np.int64)
+    rcp = [(0, 0)] * 8
+    for row in range(layers):
+        if style == "tiny":
+            value = rng.choice([1, 2, 3, 8, 9, rng.randrange(8, 200), rng.randrange(1000, top)])
+        else:
+            value = rng.choice([8, rng.randrange(8, 64), rng.randrange(64, 4096), rng.randrange(4096, top), top])
+        r[row, row, 0], rcp[row] = diagonal_entry(value)
+        for col in range(row + 1, layers):
+            scale = rng.choice([top, top, 1 << rng.randrange(4, 17), 50 * value])
+            r[row, col] = (max(-top - 1, min(top, rng.randrange(-scale, scale + 1))),
+                           max(-top - 1, min(top, rng.randrange(-scale, scale + 1))))
+    qh = np.zeros((8, 8, 2), dtype=np.int64)
+    s = np.zeros((8, 2), dtype=np.int64)
+    for row in range(layers):
+        for antenna in range(8):
+            qh[row, antenna] = (rng.randrange(-top - 1, top + 1), rng.randrange(-top - 1, top + 1))
+        s[row] = (rng.randrange(-top - 1, top + 1), rng.randrange(-top - 1, top + 1))
+    state = bittrue.zero_state(layers, erased=0)
+    state.R, state.Qh, state.s, state.rcp = r, qh, s, rcp
+    return state
+
+
+# Seeds of crafted_state whose reduction saturates mu (with an overflow of T), an update of
+# W, a rotation and the output, found by a search over the reference
+SATURATING_SEEDS = (0, 7, 32, 254, 2666, 3847)
+
+
+def full_scale_prb(rng, job, prb, nvar):
+    """Every channel part at plus or minus full scale."""
+    signs = rng.choice([-1.0, 1.0], size=(8, job.layers)) + 1j * rng.choice([-1.0, 1.0], size=(8, job.layers))
+    words = stimulus.channel_words(signs * 7.9998)
+    return Prb(job, prb, bittrue.qr(words, nvar, job))
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_saturation(dut):
+    """Crafted states that saturate mu, W updates, rotations and outputs, and full-scale channels."""
+    bench = Bench(dut, ready_probability=0.8, seed=19)
+    await bench.start()
+    rng = np.random.default_rng(19)
+    prbs = []
+    for seed in SATURATING_SEEDS:
+        state = crafted_state(seed)
+        job = make_job(layers=state.layers, seq=12, tag=0xC0)
+        prbs.append(Prb(job, len(prbs), state))
+    for layers in (2, 8):
+        job = make_job(layers=layers, seq=13, tag=0xD0)
+        for nvar in (0, 1):
+            prbs.append(full_scale_prb(rng, job, len(prbs), nvar))
+    hits = {name: sum(item.ref.hits[name] for item in prbs) for name in prbs[0].ref.hits}
+    dut._log.info("saturating steps by branch: %s", hits)
+    for name, count in hits.items():
+        assert count > 0, f"no PRB saturates the {name} branch"
+    await send_all(bench, prbs)
+    await bench.drain(len(prbs))
+    compare(dut._log, prbs, bench.entries)
+
+
+def correlated_prb(rng, job, prb):
+    """Layers that share a common part, which leaves diagonals close to their parts above."""
+    H = stimulus.rayleigh_channel(rng, job.layers)
+    H[:, 1:] = H[:, 1:] + rng.uniform(0, 3) * H[:, :1]
+    return Prb(job, prb, bittrue.qr(stimulus.channel_words(H / 4), int(rng.integers(0, 4)), job))
+
+
+def near_copy_prb(rng, job, prb):
+    """A second column that is almost 300 times the first, to overflow T in a correction."""
+    H = stimulus.rayleigh_channel(rng, 3) / 64
+    H[:, 1] = 300 * H[:, 0] + 1e-4 * (rng.standard_normal(8) + 1j * rng.standard_normal(8))
+    return Prb(job, prb, bittrue.qr(stimulus.channel_words(H), 5, job))
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_half_correction(dut):
+    """PRBs whose final pass needs one-half corrections, one of them overflowing T."""
+    bench = Bench(dut, ready_probability=0.8, seed=20)
+    await bench.start()
+    rng = np.random.default_rng(20)
+    prbs = []
+    for attempt in range(600):
+        layers = int(rng.integers(2, 9))
+        job = make_job(layers=layers, delta=int(rng.integers(50, 100)), seq=14, tag=0xE0)
+        item = correlated_prb(rng, job, len(prbs))
+        if item.ref.corrections:
+            prbs.append(item)
+        if len(prbs) == 4:
+            break
+    assert len(prbs) == 4, f"found {len(prbs)} of 4 PRBs with corrections"
+    job = make_job(layers=3, mods=(0, 1, 0, 0, 0, 0, 0, 0), seq=15, tag=0xF0)
+    copy_rng = np.random.default_rng(3071)
+    for attempt in range(400):
+        item = near_copy_prb(copy_rng, job, len(prbs))
+        if item.reduced.trace and item.reduced.trace[-1][0] == "correction overflow":
+            prbs.append(item)
+            break
+    assert len(prbs) == 5, "no correction that overflows T"
+    dut._log.info("sending %d PRBs with %d corrections", len(prbs), sum(item.ref.corrections for item in prbs))
+    await send_all(bench, prbs)
+    await bench.drain(len(prbs))
+    compare(dut._log, prbs, bench.entries)
+    overflow_events = [info for hits, info in bench.events if hits & (1 << EV_LLL_OVERFLOW)]
+    assert overflow_events == [(job.tag << 9) | prbs[-1].prb], f"overflow events {overflow_events}"
