@@ -321,7 +321,11 @@ it, and ``(mb, eb) = rc[p-1]`` and ``(mc, ec) = rc[p]`` from before the swap.
 1. ``(m, k) = rsqrt(n2)`` and ``xn`` is the normalized input of that call.
 2. New diagonal ``n = rnd(xn * m, 29 - k)``, the value ``sqrt(|a|^2 + c^2)`` in .16.
 3. Rotation coefficients, s18.16: ``ga = sat(rnd(a * m, k - 1), 18)`` per part and
-   ``gc = sat(rnd(c * m, k - 1), 18)``, which are ``a / n`` and ``c / n``.
+   ``gc = sat(rnd(c * m, k - 1), 18)``, which are ``a / n`` and ``c / n``. The
+   saturation never applies, and tdm_lll has no logic for it. Each part of ``a``, and
+   ``c``, is at most ``sqrt(n2)`` in magnitude, and ``m * 2^-(15 + k)`` is within
+   ``1e-4`` of ``n2^-1/2``, so every coefficient is at most ``2^16 * 1.0001 + 1``, which
+   is below 65,544 and far from the limit of ``2^17 - 1``.
 4. Exchange columns ``p-1`` and ``p`` of ``W`` and of ``T``, and rows ``p-1`` and ``p``
    of ``Ti``.
 5. Rotate rows ``p-1`` and ``p`` by ``(1/n) [[conj(a), c], [c, -a]]``. For every column

@@ -205,8 +205,32 @@ Engine
 The engine keeps the working values of the numerics document in flops: ``W``, ``Q``
 and ``S`` at 24 bits per part, ``T`` and ``T^-1`` at 8 bits and the eight reciprocals. A
 sequencer runs the steps one after the other, because each step needs the result of the
-one before. Every multiply has registered operands and a register stage of its own, and
-the long sums that follow the products get a stage of their own as well.
+one before. It owns the working values and selects the operands of each step by index
+into registers of the datapath that uses them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - function
+   * - ``tdm_lll_core``
+     - sequencer, working values, operand selection, write-back and output rounding
+   * - ``tdm_lll_sr``
+     - size reduction: the coefficient ``mu``, the new column of ``W``, the new column of
+       ``T`` and row of ``T^-1``, the overflow check and the one-half correction
+   * - ``tdm_lll_lovasz``
+     - the Lovasz test
+   * - ``tdm_lll_rot``
+     - the rotation coefficients, the new reciprocals and 8 rotation lanes
+
+Every multiply takes both operands from registers and ends in a register. A product
+with a 24-bit operand is formed in two halves, split at bit 12 of that operand, and the
+halves are summed in the next stage together with the rest of the step's sum. The
+products of ``mu`` with ``T`` and ``T^-1`` are split at bit 8 of ``mu`` in the same way.
+Registers that feed many multipliers are copied once per lane or per coefficient, and
+the copies are kept apart in synthesis. The zero test of ``mu`` compares the rounded
+sum with a registered limit, so the variable shift of the rounding is not in front of
+the state decision.
 
 .. list-table::
    :header-rows: 1
@@ -216,11 +240,17 @@ the long sums that follow the products get a stage of their own as well.
      - datapath
    * - size reduction ``SR(q, k)``
      - 6, or 3 in the loop and 4 in the final pass when ``mu = 0``
-     - operand select, two products for ``mu``, a rounding shift, 8 lanes of ``mu`` times a column of
-       ``W``, ``T`` and a row of ``T^-1``, the sums, then the update with its overflow check
+     - operand select, the two halves of ``W[q][k]`` times ``rc[q]``, the rounding
+       shift of ``mu``, 8 lanes of products with a column of ``W``, a column of ``T``
+       and a row of ``T^-1``, the sums, then the update with its overflow check
+   * - one-half correction
+     - 3 more, only for a pair of the final pass that needs it
+     - the compare of ``W[q][k]`` with half of ``W[q][q]`` is made in the update cycle,
+       and a correction reuses the products, the sums and the update
    * - Lovasz test
      - 5
-     - operand select, four squares, the sum ``n2``, the scaled sides and the compare
+     - operand select, the squares in halves, the sum ``n2``, the scaled sides and the
+       compare
    * - swap
      - about 20
      - column exchange, the shared reciprocal square root, the coefficients ``n``,
@@ -229,7 +259,9 @@ the long sums that follow the products get a stage of their own as well.
 
 The reciprocal square root (``tdm_rsqrt``) is started on every Lovasz test, before the
 outcome is known, so a swap waits only for the rest of its latency. Its tag tells the
-result of the current test from that of an earlier one still in the pipeline.
+result of the current test from that of an earlier one still in the pipeline, and the
+result is held until the swap takes it. The engine therefore works with any latency of
+the primitive, and a longer latency adds only to the swaps.
 
 With LLL disabled, and for an erased PRB, the engine skips every step and is done one
 cycle after it takes the PRB.
@@ -263,9 +295,10 @@ Otherwise it stops without a word.
 Cycle budget
 ~~~~~~~~~~~~
 
-The figures below come from the unit testbench on 48 i.i.d. Rayleigh PRBs at 8x8 64QAM,
-23 dB and delta 0.99, with ``state_wr.ready`` always high. The testbench reads the
-engine cycles of every PRB from the unit (``prb_cycles`` with ``prb_measured``).
+The figures below come from the unit testbench (``make test TESTS=lll_unit``) on 48
+i.i.d. Rayleigh PRBs at 8x8 64QAM, 23 dB and delta 0.99, with ``state_wr.ready`` always
+high. The testbench reads the engine cycles of every PRB from the unit (``prb_cycles``
+with ``prb_measured``). None of these PRBs needs a one-half correction.
 
 .. list-table::
    :header-rows: 1
@@ -290,23 +323,38 @@ Checks
 ~~~~~~
 
 The bound checker ``tdm_lll_checker`` looks at every PRB that the engine hands to the
-writer. It asserts that ``T`` times ``T^-1`` is the identity, that ``R_red`` is upper
-triangular with a real positive diagonal and, unless the PRB is capped, that ``R_red``
-is size reduced and meets the Lovasz condition at delta. The last two allow for the
-rounding of the reciprocals and of the output. On the written s18.12 values, every part
-of an entry above the diagonal must satisfy ``128 |part| <= 65 R[q][q] + 512``, and every
-pair must satisfy ``6500 n2 + 51200 (b + c + 8) >= 64 delta b^2`` with ``n2``, ``b`` and
-``c`` as in the Lovasz test. It also checks the ``state_wr`` handshake and that ``commit`` comes only with the
-last word. A word offered on ``state_wr`` must be held until it is taken, unless a flush
-withdraws it. After a flush no PRB is held, and an entry being written is dropped in the
-next cycle. Every commit report must match a committed new entry.
+writer. It asserts that ``T`` times ``T^-1`` is the identity and that ``R_red`` is upper
+triangular with a real positive diagonal. Unless the PRB overflowed, it asserts that
+``R_red`` is size reduced to one half by the rule on the written values in the numerics
+document. A PRB in which one correction was not enough is left out of that assertion,
+and the engine flags it for the checker (``residual``). Unless the PRB is capped, every
+pair must also meet the Lovasz condition at delta, with an allowance for the rounding of
+the reciprocals and of the output: ``6500 n2 + 51200 (b + c + 8) >= 64 delta b^2`` with
+``n2``, ``b`` and ``c`` as in the Lovasz test. The checker also checks the ``state_wr``
+handshake and that ``commit`` comes only with the last word. A word offered on
+``state_wr`` must be held until it is taken, unless a flush withdraws it. After a flush
+no PRB is held, and an entry being written is dropped in the next cycle. Every commit
+report must match a committed new entry.
 
 The unit testbench (``dv/unit/lll``) compares every word of every entry with the
 bit-true model. Each model result is first checked against the testbench's own
-implementation of the numerics. It covers every layer count at delta 0.50 and 0.99,
-swap caps of 0, 1 and 2, channels that overflow ``T``, LLL disabled, an erased PRB, a
-recompute, a job that ends while its entry is written, and random backpressure on
-``state_wr.ready``.
+implementation of the numerics, including the working ``W``, and the exact ``W`` of
+every PRB that did not overflow must meet ``2 |part| <= W[q][q].re`` for every part
+above the diagonal. The testbench covers the following:
+
+* every layer count at delta 0.50 and 0.99, and random backpressure on ``state_wr.ready``
+* swap caps of 0, 1 and 2, and the recompute cap of 16 with descriptor caps of 3 and 255
+* channels that overflow ``T``, in a size-reduction step and in a one-half correction
+* PRBs whose final pass needs one-half corrections
+* crafted states that saturate ``mu``, an update of ``W``, a rotation and the output,
+  and full-scale channels with ``nvar`` of 0 and 1
+* LLL disabled, an erased PRB, a recompute, a job that ends while its entry is written
+* a reset while the engine reduces and the writer writes, with the next PRB offered in
+  the first cycle after reset
+
+The crafted states use diagonals down to 1 LSB, below the pivot floor of tdm_qr, which
+the unit accepts. A saturated ``mu`` always overflows ``T``, because the column ``q`` of
+``T`` holds a nonzero Gaussian integer, so it only ends the reduction.
 
 State buffer
 ------------
