@@ -317,7 +317,8 @@ with ``prb_measured``). None of these PRBs needs a one-half correction.
      - none
 
 A PRB that needs many swaps takes longer than the budget on its own, and the four-entry
-state buffer absorbs it.
+state buffer absorbs it. Over the whole 273-PRB job of ``make throughput``, tdm_lll is
+busy for 662.4 cycles per PRB.
 
 Checks
 ~~~~~~
