@@ -116,6 +116,7 @@ module tdm_search_loader
   logic [1:0] segment_last;
   logic consumer_free;
   logic [3:0] stage_index;
+  logic [2:0] stage_pair;
   logic [15:0][1:0] stage_free_padded;
   logic set_now;
 
@@ -126,8 +127,6 @@ module tdm_search_loader
 
   // Words of each consumer
   always_comb begin
-    int j;
-    j = (int'(consumer) >= 1 && int'(consumer) <= int'(LEVELS)) ? (int'(LEVELS) - int'(consumer)) / 2 : 0;
     segment_start = '0;
     segment_length = '0;
     segment_last = '0;
@@ -157,13 +156,15 @@ module tdm_search_loader
       endcase
     end else begin
       segment_last = 2'd1;
-      segment_start = (segment == 2'd0) ? SADDR_W'(SA_RRED + 8 * j) : SADDR_W'(SA_RCP_RED + j);
+      segment_start = (segment == 2'd0) ? SADDR_W'(SA_RRED) + SADDR_W'({stage_pair, 3'b000})
+                                        : SADDR_W'(SA_RCP_RED) + SADDR_W'(stage_pair);
       segment_length = (segment == 2'd0) ? SADDR_W'(MAX_LAYERS) : SADDR_W'(1);
     end
   end
 
   // Own bank of the consumer being loaded, levels padded to a power of two
   assign stage_index = 4'(int'(LEVELS) - int'(consumer));
+  assign stage_pair = stage_index[3:1];
   assign stage_free_padded = (2 * 16)'(stage_free);
 
   always_comb begin

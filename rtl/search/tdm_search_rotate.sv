@@ -32,16 +32,20 @@ module tdm_search_rotate
 );
 
   localparam int unsigned GROUP_W = $clog2(GROUPS);
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned LAYER_INDEX_W = $clog2(MAX_LAYERS);
   localparam int unsigned PROD_W = QH_W + IN_W;
-  localparam int unsigned CPROD_W = PROD_W + 1;
-  localparam int unsigned SUM_W = CPROD_W + 3;
-  localparam int unsigned ACC_W = SUM_W + 1;
-  localparam int unsigned STAGES = 7;
+  localparam int unsigned SPLIT = 16;
+  localparam int unsigned HIGH_W = PROD_W - SPLIT;
+  localparam int unsigned SUM_HIGH_W = HIGH_W + 1 + $clog2(NUM_ANT);
+  localparam int unsigned SUM_LOW_W = SPLIT + 2 + $clog2(NUM_ANT);
+  localparam int unsigned SCALED_W = SUM_HIGH_W + 2;
+  localparam int unsigned STAGES = 8;
 
   typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic signed [CPROD_W-1:0] cprod_t;
-  typedef logic signed [SUM_W-1:0] sum_t;
-  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [SUM_HIGH_W-1:0] high_t;
+  typedef logic signed [SUM_LOW_W-1:0] low_t;
+  typedef logic signed [SCALED_W-1:0] scaled_t;
 
   // Slot control, one entry per stage
   logic [STAGES:1] valid;
@@ -50,15 +54,22 @@ module tdm_search_rotate
   logic [STAGES:1] last;
   logic [STAGES:1][TAG_BITS-1:0] tag;
   logic [6:1][LAYER_W-1:0] layers;
-  tdm_cval_t [5:1][GROUP_ROWS-1:0] row_shift;
+  logic [GROUP_ROWS-1:0] row_used_7;
+  tdm_cval_t [6:1][GROUP_ROWS-1:0] row_shift;
 
-  prod_t [GROUP_ROWS-1:0][NUM_ANT-1:0][3:0] prod_1;
-  cprod_t [GROUP_ROWS-1:0][NUM_ANT-1:0][1:0] cprod_2;
-  sum_t [GROUP_ROWS-1:0][3:0][1:0] sum_3;
-  sum_t [GROUP_ROWS-1:0][1:0][1:0] sum_4;
-  sum_t [GROUP_ROWS-1:0][1:0] sum_5;
-  acc_t [GROUP_ROWS-1:0][1:0] acc_6;
-  logic signed [GROUP_ROWS-1:0][1:0][VAL_W-1:0] result_7;
+  tdm_cval_t [GROUP_ROWS-1:0][NUM_ANT-1:0] coefficient_1;
+  tdm_c16_t [GROUP_ROWS-1:0][NUM_ANT-1:0] y_1;
+  prod_t [GROUP_ROWS-1:0][NUM_ANT-1:0][3:0] prod_2;
+  high_t [GROUP_ROWS-1:0][NUM_ANT-1:0][1:0] high_3;
+  low_t [GROUP_ROWS-1:0][NUM_ANT-1:0][1:0] low_3;
+  high_t [GROUP_ROWS-1:0][3:0][1:0] high_4;
+  low_t [GROUP_ROWS-1:0][3:0][1:0] low_4;
+  high_t [GROUP_ROWS-1:0][1:0][1:0] high_5;
+  low_t [GROUP_ROWS-1:0][1:0][1:0] low_5;
+  high_t [GROUP_ROWS-1:0][1:0] high_6;
+  low_t [GROUP_ROWS-1:0][1:0] low_6;
+  scaled_t [GROUP_ROWS-1:0][1:0] scaled_7;
+  logic signed [GROUP_ROWS-1:0][1:0][VAL_W-1:0] result_8;
 
   // Slot control
   always_ff @(posedge clk) begin
@@ -79,82 +90,114 @@ module tdm_search_rotate
     end
   end
 
-  // Stage 1: real products of four rows with every antenna
+  // Stage 1: select the rows of the group, and copy y once per row
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int row = 0; row < GROUP_ROWS; row++) begin
-        for (int antenna = 0; antenna < NUM_ANT; antenna++) begin
-          tdm_cval_t coefficient;
-          coefficient = bank_qh[in_bank][GROUP_ROWS*int'(in_group)+row][antenna];
-          prod_1[row][antenna][0] <= PROD_W'(coefficient.re) * PROD_W'(in_y[antenna].re);
-          prod_1[row][antenna][1] <= PROD_W'(coefficient.im) * PROD_W'(in_y[antenna].im);
-          prod_1[row][antenna][2] <= PROD_W'(coefficient.re) * PROD_W'(in_y[antenna].im);
-          prod_1[row][antenna][3] <= PROD_W'(coefficient.im) * PROD_W'(in_y[antenna].re);
-        end
-        row_shift[1][row] <= bank_shift[in_bank][GROUP_ROWS*int'(in_group)+row];
+        logic [ROW_W-1:0] index;
+        index = {in_group, (ROW_W - GROUP_W)'(row)};
+        coefficient_1[row] <= bank_qh[in_bank][index];
+        y_1[row] <= in_y;
+        row_shift[1][row] <= bank_shift[in_bank][index];
       end
-      row_shift[5:2] <= row_shift[4:1];
+      row_shift[6:2] <= row_shift[5:1];
     end
   end
 
-  // Stage 2: complex products
+  // Stage 2: real products of four rows with every antenna
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int row = 0; row < GROUP_ROWS; row++) begin
         for (int antenna = 0; antenna < NUM_ANT; antenna++) begin
-          cprod_2[row][antenna][0] <= CPROD_W'(prod_1[row][antenna][0]) - CPROD_W'(prod_1[row][antenna][1]);
-          cprod_2[row][antenna][1] <= CPROD_W'(prod_1[row][antenna][2]) + CPROD_W'(prod_1[row][antenna][3]);
+          prod_2[row][antenna][0] <= PROD_W'(coefficient_1[row][antenna].re) * PROD_W'(y_1[row][antenna].re);
+          prod_2[row][antenna][1] <= PROD_W'(coefficient_1[row][antenna].im) * PROD_W'(y_1[row][antenna].im);
+          prod_2[row][antenna][2] <= PROD_W'(coefficient_1[row][antenna].re) * PROD_W'(y_1[row][antenna].im);
+          prod_2[row][antenna][3] <= PROD_W'(coefficient_1[row][antenna].im) * PROD_W'(y_1[row][antenna].re);
         end
       end
     end
   end
 
-  // Stages 3 to 5: sum over the antennas
+  // Stage 3: complex products, with the upper and lower bits of every product in separate sums.
+  // The two trees are joined only in stage 7, which keeps every adder far below the full width.
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      for (int row = 0; row < GROUP_ROWS; row++) begin
+        for (int antenna = 0; antenna < NUM_ANT; antenna++) begin
+          high_3[row][antenna][0] <= high_t'($signed(prod_2[row][antenna][0][PROD_W-1:SPLIT]))
+                                   - high_t'($signed(prod_2[row][antenna][1][PROD_W-1:SPLIT]));
+          high_3[row][antenna][1] <= high_t'($signed(prod_2[row][antenna][2][PROD_W-1:SPLIT]))
+                                   + high_t'($signed(prod_2[row][antenna][3][PROD_W-1:SPLIT]));
+          low_3[row][antenna][0] <= low_t'({1'b0, prod_2[row][antenna][0][SPLIT-1:0]})
+                                  - low_t'({1'b0, prod_2[row][antenna][1][SPLIT-1:0]});
+          low_3[row][antenna][1] <= low_t'({1'b0, prod_2[row][antenna][2][SPLIT-1:0]})
+                                  + low_t'({1'b0, prod_2[row][antenna][3][SPLIT-1:0]});
+        end
+      end
+    end
+  end
+
+  // Stages 4 to 6: sum over the antennas
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int row = 0; row < GROUP_ROWS; row++) begin
         for (int part = 0; part < 2; part++) begin
           for (int index = 0; index < 4; index++) begin
-            sum_3[row][index][part] <= SUM_W'(cprod_2[row][2*index][part])
-                                     + SUM_W'(cprod_2[row][2*index+1][part]);
+            high_4[row][index][part] <= high_3[row][2*index][part] + high_3[row][2*index+1][part];
+            low_4[row][index][part] <= low_3[row][2*index][part] + low_3[row][2*index+1][part];
           end
           for (int index = 0; index < 2; index++) begin
-            sum_4[row][index][part] <= sum_3[row][2*index][part] + sum_3[row][2*index+1][part];
+            high_5[row][index][part] <= high_4[row][2*index][part] + high_4[row][2*index+1][part];
+            low_5[row][index][part] <= low_4[row][2*index][part] + low_4[row][2*index+1][part];
           end
-          sum_5[row][part] <= sum_4[row][0][part] + sum_4[row][1][part];
+          high_6[row][part] <= high_5[row][0][part] + high_5[row][1][part];
+          low_6[row][part] <= low_5[row][0][part] + low_5[row][1][part];
         end
       end
     end
   end
 
-  // Stage 6: remove the shift vector and add half of the rounding step
+  // Mark the rows below the layer count
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int row = 0; row < GROUP_ROWS; row++) begin
-        acc_6[row][0] <= ACC_W'(sum_5[row][0]) - (ACC_W'(row_shift[5][row].re) <<< 16)
-                       + ACC_W'(1 << 16);
-        acc_6[row][1] <= ACC_W'(sum_5[row][1]) - (ACC_W'(row_shift[5][row].im) <<< 16)
-                       + ACC_W'(1 << 16);
+        logic [LAYER_INDEX_W-1:0] layer;
+        layer = {group[6][GROUP_W-2:0], (LAYER_INDEX_W - GROUP_W + 1)'(row)};
+        row_used_7[row] <= compute[6] && ({1'b0, layer} < layers[6]);
       end
     end
   end
 
-  // Stage 7: drop 17 bits and saturate, zero above the layer count
+  // Stage 7: join the trees, remove the shift vector and round away 17 bits. With
+  // P = high * 2^16 + low, fl((P - s * 2^16 + 2^16) / 2^17) = fl((high + fl(low / 2^16) - s + 1) / 2).
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int row = 0; row < GROUP_ROWS; row++) begin
         for (int part = 0; part < 2; part++) begin
-          acc_t scaled;
-          scaled = acc_6[row][part] >>> 17;
-          if (!compute[6]
-              || ((GROUP_ROWS * int'(group[6]) + row) % MAX_LAYERS) >= int'(layers[6])) begin
-            result_7[row][part] <= '0;
-          end else if (scaled > ACC_W'(2 ** (VAL_W - 1) - 1)) begin
-            result_7[row][part] <= VAL_W'(2 ** (VAL_W - 1) - 1);
-          end else if (scaled < -ACC_W'(2 ** (VAL_W - 1))) begin
-            result_7[row][part] <= VAL_W'(-(2 ** (VAL_W - 1)));
+          logic signed [VAL_W-1:0] shift;
+          scaled_t joined;
+          shift = part ? row_shift[6][row].im : row_shift[6][row].re;
+          joined = scaled_t'(high_6[row][part]) + scaled_t'(low_6[row][part] >>> SPLIT)
+                 - scaled_t'(shift) + scaled_t'(1);
+          scaled_7[row][part] <= joined >>> 1;
+        end
+      end
+    end
+  end
+
+  // Stage 8: saturate, zero above the layer count
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      for (int row = 0; row < GROUP_ROWS; row++) begin
+        for (int part = 0; part < 2; part++) begin
+          if (!row_used_7[row]) begin
+            result_8[row][part] <= '0;
+          end else if (scaled_7[row][part] > SCALED_W'(2 ** (VAL_W - 1) - 1)) begin
+            result_8[row][part] <= VAL_W'(2 ** (VAL_W - 1) - 1);
+          end else if (scaled_7[row][part] < -SCALED_W'(2 ** (VAL_W - 1))) begin
+            result_8[row][part] <= VAL_W'(-(2 ** (VAL_W - 1)));
           end else begin
-            result_7[row][part] <= VAL_W'(scaled);
+            result_8[row][part] <= VAL_W'(scaled_7[row][part]);
           end
         end
       end
@@ -171,14 +214,16 @@ module tdm_search_rotate
       out_tag <= tag[STAGES];
     end else if (advance && valid[STAGES]) begin
       for (int row = 0; row < GROUP_ROWS; row++) begin
-        int index;
-        index = GROUP_ROWS * int'(group[STAGES]) + row;
-        if (index < MAX_LAYERS) begin
-          out_y0[index].re <= result_7[row][0];
-          out_y0[index].im <= result_7[row][1];
+        logic [ROW_W-1:0] index;
+        logic [LAYER_INDEX_W-1:0] layer;
+        index = {group[STAGES], (ROW_W - GROUP_W)'(row)};
+        layer = index[LAYER_INDEX_W-1:0];
+        if (!index[ROW_W-1]) begin
+          out_y0[layer].re <= result_8[row][0];
+          out_y0[layer].im <= result_8[row][1];
         end else begin
-          out_yred[2*(index-MAX_LAYERS)] <= result_7[row][0];
-          out_yred[2*(index-MAX_LAYERS)+1] <= result_7[row][1];
+          out_yred[{layer, 1'b0}] <= result_8[row][0];
+          out_yred[{layer, 1'b1}] <= result_8[row][1];
         end
       end
       out_tag <= tag[STAGES];

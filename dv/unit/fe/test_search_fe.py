@@ -52,6 +52,7 @@ class Bench:
         self.expected_free = []
         self.ended = 0
         self.starts = []
+        self.y0_cycles = []
         self.events = []
         self.recomputes = []
         self.lenient = set()
@@ -185,6 +186,7 @@ class Bench:
                     expected = {"y0": [0] * 16}
                 assert got == expected, f"y0 word {y0_index}: {got} != {expected}"
                 y0_index += 1
+                self.y0_cycles.append(cycle)
                 idle = 0
             # A closing token with state releases its bank at each consumer once that one holds it
             while pipe and pipe[0][0] <= cycle:
@@ -536,7 +538,10 @@ async def test_busy_without_state(dut):
     add_marker(bench, dead, 1)
     await bench.run()
     dut._log.info("busy high in all %d cycles with a token or y0 word inside", bench.busy_cycles)
-    assert bench.busy_cycles > len(bench.expected_tokens) * 8, "tokens did not stay inside long enough"
+    stays = [leave - start for start, leave in zip(bench.starts, bench.y0_cycles)]
+    dut._log.info("each RE stayed %d to %d cycles from its start to its y0 word", min(stays), max(stays))
+    assert len(stays) == len(bench.expected_tokens), f"{len(stays)} of {len(bench.expected_tokens)} REs timed"
+    assert min(stays) >= 8, "an RE did not stay inside long enough"
 
 
 @cocotb.test(timeout_time=100, timeout_unit="us")
