@@ -176,8 +176,8 @@ module tdm_search_rotate
         for (int part = 0; part < 2; part++) begin
           logic signed [VAL_W-1:0] shift;
           scaled_t joined;
-          shift = part ? row_shift[6][row].im : row_shift[6][row].re;
-          joined = scaled_t'(high_6[row][part]) + scaled_t'(low_6[row][part] >>> SPLIT)
+          shift = (part == 1) ? row_shift[6][row].im : row_shift[6][row].re;
+          joined = scaled_t'(high_6[row][part]) + (scaled_t'(low_6[row][part]) >>> SPLIT)
                  - scaled_t'(shift) + scaled_t'(1);
           scaled_7[row][part] <= joined >>> 1;
         end
