@@ -20,6 +20,7 @@ module tdm_state_buf_checker
   input logic [SADDR_W-1:0] rd_addr,
   input logic               rd_rvalid,
   input logic               rd_perr,
+  input logic               rd_repaired,
   input logic               rd_pop,
   input logic               rd_invalidate,
   input logic               abort,
@@ -103,6 +104,10 @@ module tdm_state_buf_checker
     rd_perr |-> rd_rvalid)
   else $error("parity error without read data");
 
+  a_repaired_with_perr : assert property (@(posedge clk) disable iff (!rst_n)
+    rd_repaired |-> rd_perr)
+  else $error("repaired word without a parity error");
+
 endmodule
 
 bind tdm_state_buf tdm_state_buf_checker u_state_buf_checker (
@@ -120,6 +125,7 @@ bind tdm_state_buf tdm_state_buf_checker u_state_buf_checker (
   .rd_addr(state_rd.rd_addr),
   .rd_rvalid(state_rd.rvalid),
   .rd_perr(state_rd.perr),
+  .rd_repaired(state_rd.repaired),
   .rd_pop(state_rd.pop),
   .rd_invalidate(state_rd.invalidate),
   .abort(ctl.abort),

@@ -9,6 +9,7 @@ interface tdm_state_rd_if;
   logic rvalid;
   logic [SWORD_W-1:0] rdata;
   logic perr;
+  logic repaired;
   logic pop;
   logic invalidate;
 
@@ -19,6 +20,7 @@ interface tdm_state_rd_if;
     input rvalid,
     input rdata,
     input perr,
+    input repaired,
     output pop,
     output invalidate
   );
@@ -30,6 +32,7 @@ interface tdm_state_rd_if;
     output rvalid,
     output rdata,
     output perr,
+    output repaired,
     input pop,
     input invalidate
   );

@@ -96,6 +96,7 @@ module tdm_search_loader
   logic hits;
   logic erase_mode;
   logic error;
+  logic untrusted;
   logic live_ended;
   logic abandon;
   logic discard;
@@ -177,8 +178,8 @@ module tdm_search_loader
     end
   end
 
-  // Reads in flight
-  // The header is read in full even after a parity hit, because the recompute request needs it
+  // Reads in flight. The header is read in full even after a parity hit, because the recompute
+  // request needs it.
   assign issue = ((state == HEADER_READ) || ((state == WORDS) && !erase_mode && !error)) && !abort
               && (pending_count != PENDING_W'(PENDING));
   assign issue_header = (state == HEADER_READ);
@@ -211,8 +212,8 @@ module tdm_search_loader
     end
   end
 
-  // Returned words, dropped after a parity hit and after an abort. Header words are kept even
-  // with a parity error, because the recompute request must still name the PRB.
+  // Returned words, dropped after a parity hit and after an abort. A header word read with an
+  // error is kept, because the buffer has replaced it by its copy when it sets repaired.
   assign discard = abort || (state == ABANDON);
   assign deliver = retire && !retired.header && !error && !state_rd.perr && !discard;
 
@@ -267,6 +268,7 @@ module tdm_search_loader
       hits <= 1'b0;
       erase_mode <= 1'b0;
       error <= 1'b0;
+      untrusted <= 1'b0;
       abandon <= 1'b0;
     end else if (abort) begin
       // Abandon the entry, but finish a recompute request that is already offered
@@ -281,9 +283,13 @@ module tdm_search_loader
       hits <= 1'b0;
       erase_mode <= 1'b0;
       error <= 1'b0;
+      untrusted <= 1'b0;
     end else begin
       if (retire && state_rd.perr && !discard) begin
         error <= 1'b1;
+      end
+      if (retire && retired.header && state_rd.perr && !state_rd.repaired && !discard) begin
+        untrusted <= 1'b1;
       end
 
       case (state)
@@ -291,6 +297,7 @@ module tdm_search_loader
           if (state_rd.avail) begin
             state <= HEADER_READ;
             header_count <= '0;
+            untrusted <= 1'b0;
           end
         end
 
@@ -310,10 +317,14 @@ module tdm_search_loader
         end
 
         DECIDE: begin
-          if (error && !hits) begin
+          if (error && !hits && !untrusted) begin
             state <= DRAIN;
+          end else if (error && live_ended && !allocated) begin
+            error <= 1'b0;
+            state <= DROP;
           end else if (error) begin
-            // A second hit before the context exists still needs a bank set, marked erased
+            // A second hit, or a header that neither the RAM nor the copy holds intact, erases
+            // the PRB. A recompute request built from that header could name another PRB.
             error <= 1'b0;
             erase_mode <= 1'b1;
             state <= allocated ? BANK_WAIT : ALLOCATE;
@@ -409,6 +420,7 @@ module tdm_search_loader
           end else if (state_rd.avail) begin
             state <= HEADER_READ;
             header_count <= '0;
+            untrusted <= 1'b0;
           end
         end
 

@@ -17,6 +17,8 @@ module tdm_state_buf
   localparam int unsigned RAM_ADDR_W = ENTRY_W + SADDR_W;
   localparam int unsigned MACRO_DEPTH = 2048;
   localparam int unsigned MACRO_WIDTH = 39;
+  localparam int unsigned HDR_USED = ($bits(tdm_state_hdr_t) + SWORD_W - 1) / SWORD_W;
+  localparam int unsigned HDR_INDEX_W = $clog2(HDR_USED);
 
   logic [ENTRY_W-1:0] head;
   logic [ENTRY_W-1:0] tail;
@@ -41,6 +43,15 @@ module tdm_state_buf
   logic read_valid;
   logic [SWORD_W-1:0] read_data;
   logic read_error;
+  logic read_repaired;
+
+  logic [STATE_ENTRIES-1:0][HDR_USED-1:0][RAM_WIDTH-1:0] header_copy;
+  logic write_header;
+  logic read_header;
+  logic header_pending;
+  logic [RAM_WIDTH-1:0] copy_word;
+  logic ram_error;
+  logic copy_good;
 
   // The reader owns the port in any cycle it reads, because its latency is fixed
   assign space = (count != COUNT_W'(STATE_ENTRIES));
@@ -115,21 +126,48 @@ module tdm_state_buf
     .rdata(ram_rdata)
   );
 
+  // Keep a copy of every header word in flops, with its own parity. It is written with the
+  // true parity, so an injected flip reaches the RAM word only.
+  assign write_header = write_fire && (state_wr.addr < SADDR_W'(SA_HDR + HDR_USED));
+
+  always_ff @(posedge clk) begin
+    if (write_header) begin
+      header_copy[write_entry][HDR_INDEX_W'(state_wr.addr - SADDR_W'(SA_HDR))] <=
+        {^state_wr.data, state_wr.data};
+    end
+  end
+
   // Check parity of the word read
+  assign read_header = state_rd.rd_en && (state_rd.rd_addr < SADDR_W'(SA_HDR + HDR_USED));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_pending <= 1'b0;
       read_valid <= 1'b0;
+      header_pending <= 1'b0;
     end else begin
       read_pending <= state_rd.rd_en;
       read_valid <= read_pending;
+      header_pending <= read_header;
     end
   end
 
   always_ff @(posedge clk) begin
+    if (read_header) begin
+      copy_word <= header_copy[head][HDR_INDEX_W'(state_rd.rd_addr - SADDR_W'(SA_HDR))];
+    end
+  end
+
+  // Replace a failing header word by its copy when the copy passes its own check
+  assign ram_error = ^ram_rdata;
+  assign copy_good = !(^copy_word);
+
+  always_ff @(posedge clk) begin
     if (read_pending) begin
-      read_data <= ram_rdata[SWORD_W-1:0];
-      read_error <= ^ram_rdata;
+      read_error <= ram_error;
+      read_repaired <= ram_error && header_pending && copy_good;
+      read_data <= (ram_error && header_pending && copy_good) ? copy_word[SWORD_W-1:0]
+                                                              : ram_rdata[SWORD_W-1:0];
     end
   end
 
@@ -137,6 +175,7 @@ module tdm_state_buf
   assign state_rd.rvalid = read_valid;
   assign state_rd.rdata = read_data;
   assign state_rd.perr = read_valid && read_error;
+  assign state_rd.repaired = read_valid && read_repaired;
 
   // Control sideband
   assign ctl.event_hit = '0;

@@ -69,8 +69,8 @@ class Bench:
         dut = self.dut
         Clock(dut.clk, 2, unit="ns").start()
         for name in ("re_valid", "re_data", "state_avail", "state_rvalid", "state_rdata",
-                     "state_perr", "chan_free_ready", "recompute_ready", "llr_bank_free",
-                     "stage_free", "tok_ready", "y0_ready", "ended", "abort"):
+                     "state_perr", "state_repaired", "chan_free_ready", "recompute_ready",
+                     "llr_bank_free", "stage_free", "tok_ready", "y0_ready", "ended", "abort"):
             getattr(dut, name).value = 0
         dut.cfg.value = tw.pack(CFG, self.cfg)
         dut.rst_n.value = 0
@@ -79,7 +79,8 @@ class Bench:
 
     async def run(self, limit=TIMEOUT):
         dut = self.dut
-        reads = [None, None]
+        self.reads = [None, None]
+        self.read_word = None
         stage_valid = [[0, 0] for _ in range(LEVELS)]
         llr_valid = [0, 0]
         stage_words = [[{}, {}] for _ in range(LEVELS)]
@@ -113,29 +114,8 @@ class Bench:
                 re_valid = 0
                 idle = 0
 
-            # State buffer: reads, pops and invalidation
-            head = self.entries[0] if self.entries else None
-            returned = reads.pop(0)
-            rd_en = int(dut.state_rd_en.value)
-            reads.append(int(dut.state_rd_addr.value) if rd_en else None)
-            if rd_en:
-                assert head is not None and head.complete, "read without an available entry"
-            pop = int(dut.state_pop.value)
-            invalidate = int(dut.state_invalidate.value)
-            read_word = None
-            if returned is not None and head is None:
-                read_word = (0, 0)
-            elif returned is not None:
-                hit = head.attempt < len(head.hits) and returned in head.hits[head.attempt]
-                read_word = (head.words.get(returned, 0), int(hit))
-            if invalidate:
-                head.complete = False
-            if pop:
-                self.entries.pop(0)
-            if int(dut.recompute_valid.value) and int(dut.recompute_ready.value):
-                self.recomputes.append(tw.unpack(tw.PRB_INFO, int(dut.recompute_data.value)))
-                head.attempt += 1
-                head.redo_at = cycle + 20
+            # State buffer: reads, pops, invalidation and recompute requests
+            self.sample_state(cycle)
 
             # Channel entries freed
             if int(dut.chan_free_valid.value) and int(dut.chan_free_ready.value):
@@ -249,20 +229,7 @@ class Bench:
                     if entry.hold and entry.first_re == re_index and entry.release_at is None:
                         entry.release_at = cycle + entry.hold
             dut.re_valid.value = re_valid
-            for entry in self.entries[:1]:
-                if not entry.complete and getattr(entry, "redo_at", None) and cycle >= entry.redo_at:
-                    entry.complete = True
-                    entry.redo_at = None
-            available = bool(self.entries) and self.entries[0].complete
-            if available and self.entries[0].hold:
-                entry = self.entries[0]
-                available = entry.release_at is not None and cycle >= entry.release_at
-                if available and entry.available_at is None:
-                    entry.available_at = cycle
-            dut.state_avail.value = int(available)
-            dut.state_rvalid.value = int(read_word is not None)
-            dut.state_rdata.value = read_word[0] if read_word else 0
-            dut.state_perr.value = read_word[1] if read_word else 0
+            self.drive_state(cycle)
             dut.chan_free_ready.value = int(self.rng.random() < 0.7)
             dut.recompute_ready.value = int(self.rng.random() < 0.5)
             dut.tok_ready.value = int(self.rng.random() >= self.tok_stall)
@@ -280,6 +247,53 @@ class Bench:
             await RisingEdge(dut.clk)
         assert int(dut.busy.value) == 0, "front end still busy"
         self.dut._log.info("%d tokens and y0 words match", tok_index)
+
+    def sample_state(self, cycle):
+        """Model of the state buffer: the read port, pops, invalidation and recompute requests."""
+        dut = self.dut
+        head = self.entries[0] if self.entries else None
+        returned = self.reads.pop(0)
+        rd_en = int(dut.state_rd_en.value)
+        self.reads.append(int(dut.state_rd_addr.value) if rd_en else None)
+        if rd_en:
+            assert head is not None and head.complete, "read without an available entry"
+        pop = int(dut.state_pop.value)
+        invalidate = int(dut.state_invalidate.value)
+        self.read_word = None
+        if returned is not None and head is None:
+            self.read_word = (0, 0, 0)
+        elif returned is not None:
+            hit = head.attempt < len(head.hits) and returned in head.hits[head.attempt]
+            word = head.words.get(returned, 0)
+            # A header word read with an error comes back from the buffer's intact copy
+            repaired = int(hit and returned < tw.SA_HDR + tw.HDR_WORDS_USED)
+            self.read_word = (word, int(hit), repaired)
+        if invalidate:
+            head.complete = False
+        if pop:
+            self.entries.pop(0)
+        if int(dut.recompute_valid.value) and int(dut.recompute_ready.value):
+            self.recomputes.append(tw.unpack(tw.PRB_INFO, int(dut.recompute_data.value)))
+            head.attempt += 1
+            head.redo_at = cycle + 20
+
+    def drive_state(self, cycle):
+        dut = self.dut
+        for entry in self.entries[:1]:
+            if not entry.complete and getattr(entry, "redo_at", None) and cycle >= entry.redo_at:
+                entry.complete = True
+                entry.redo_at = None
+        available = bool(self.entries) and self.entries[0].complete
+        if available and self.entries[0].hold:
+            entry = self.entries[0]
+            available = entry.release_at is not None and cycle >= entry.release_at
+            if available and entry.available_at is None:
+                entry.available_at = cycle
+        dut.state_avail.value = int(available)
+        dut.state_rvalid.value = int(self.read_word is not None)
+        dut.state_rdata.value = self.read_word[0] if self.read_word else 0
+        dut.state_perr.value = self.read_word[1] if self.read_word else 0
+        dut.state_repaired.value = self.read_word[2] if self.read_word else 0
 
     def check_load(self, consumer, words, erase, bank, tag):
         queue = self.expected_loads.setdefault(consumer, [])
@@ -680,3 +694,4 @@ async def test_header_hit_first(dut):
     assert (request["job"]["seq"], request["job"]["tag"], request["prb"], request["chan_entry"]) == \
         (job.seq, job.tag, 5, 3), "recompute request does not name the PRB"
     assert request["recompute"]
+

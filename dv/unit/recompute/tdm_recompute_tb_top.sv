@@ -27,6 +27,7 @@ module tdm_recompute_tb_top
   output logic                             rd_rvalid,
   output logic [SWORD_W-1:0]               rd_rdata,
   output logic                             rd_perr,
+  output logic                             rd_repaired,
   input  logic                             rd_pop,
   input  logic                             rd_invalidate,
 
@@ -88,6 +89,7 @@ module tdm_recompute_tb_top
   assign rd_rvalid = state_rd.rvalid;
   assign rd_rdata = state_rd.rdata;
   assign rd_perr = state_rd.perr;
+  assign rd_repaired = state_rd.repaired;
   assign state_rd.pop = rd_pop;
   assign state_rd.invalidate = rd_invalidate;
 

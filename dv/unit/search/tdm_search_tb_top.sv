@@ -14,6 +14,7 @@ module tdm_search_tb_top
   input  logic                         state_rvalid,
   input  logic [SWORD_W-1:0]           state_rdata,
   input  logic                         state_perr,
+  input  logic                         state_repaired,
   output logic                         state_pop,
   output logic                         state_invalidate,
   output logic                         chan_free_valid,
@@ -66,6 +67,7 @@ module tdm_search_tb_top
   assign state_rd.rvalid = state_rvalid;
   assign state_rd.rdata = state_rdata;
   assign state_rd.perr = state_perr;
+  assign state_rd.repaired = state_repaired;
   assign state_pop = state_rd.pop;
   assign state_invalidate = state_rd.invalidate;
 

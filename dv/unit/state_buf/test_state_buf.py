@@ -11,6 +11,9 @@ ENTRIES = 4
 STATE_WORDS = 384
 WORD_MASK = (1 << 36) - 1
 READ_LATENCY = 2
+HDR_WORDS = 5
+WORD_BITS = 37
+SADDR_BITS = 9
 
 IDLE = {
     "wr_valid": 0, "wr_addr": 0, "wr_data": 0, "wr_commit": 0, "wr_redo": 0, "wr_drop": 0,
@@ -127,7 +130,7 @@ async def run_traffic(dut, seed, cycles, write_rate, read_rate, abort_rate=0.0):
     writer = Writer(rng, model)
     reads = deque([None] * READ_LATENCY)
     stats = {"reads": 0, "pops": 0, "invalidates": 0, "flips": 0, "refused": 0, "full": 0, "aborts": 0,
-             "flushed": 0}
+             "flushed": 0, "repaired": 0}
     read_set = set()
     sampled = None
 
@@ -228,13 +231,17 @@ async def run_traffic(dut, seed, cycles, write_rate, read_rate, abort_rate=0.0):
         if expected is None:
             assert not int(dut.rd_rvalid.value), f"cycle {cycle}: read data without a read"
         else:
-            data, flip = expected
+            address, (data, flip) = expected
             assert int(dut.rd_rvalid.value), f"cycle {cycle}: read data missing"
             assert int(dut.rd_rdata.value) == data, f"cycle {cycle}: read {int(dut.rd_rdata.value):#x}, expected {data:#x}"
             assert int(dut.rd_perr.value) == int(flip), f"cycle {cycle}: perr {int(dut.rd_perr.value)}, expected {int(flip)}"
+            repaired = int(flip and address < HDR_WORDS)
+            assert int(dut.rd_repaired.value) == repaired, \
+                f"cycle {cycle}: repaired {int(dut.rd_repaired.value)}, expected {repaired}"
+            stats["repaired"] += repaired
             stats["reads"] += 1
         if read_address is not None:
-            reads.append(model.entries[0].words[read_address])
+            reads.append((read_address, model.entries[0].words[read_address]))
         else:
             reads.append(None)
         sampled = (write, int(dut.wr_ready.value), inject, pop, invalidate, abort)
@@ -262,3 +269,116 @@ def writer_tail(model, writer):
     if getattr(writer, "pending_entry", None) is None:
         writer.pending_entry = Entry()
     return writer.pending_entry
+
+
+async def write_entry(dut, words):
+    """Write one new entry word by word and commit it."""
+    for address, data in words.items():
+        dut.wr_valid.value = 1
+        dut.wr_addr.value = address
+        dut.wr_data.value = data
+        await ReadOnly()
+        assert int(dut.wr_ready.value), "writer refused while nothing reads"
+        await RisingEdge(dut.clk)
+    dut.wr_valid.value = 0
+    dut.wr_commit.value = 1
+    await RisingEdge(dut.clk)
+    dut.wr_commit.value = 0
+
+
+async def read_word(dut, address):
+    """One read through the port, returned as (data, perr, repaired)."""
+    dut.rd_en.value = 1
+    dut.rd_addr.value = address
+    await RisingEdge(dut.clk)
+    dut.rd_en.value = 0
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.rd_rvalid.value), f"no read data for word {address}"
+    result = int(dut.rd_rdata.value), int(dut.rd_perr.value), int(dut.rd_repaired.value)
+    await RisingEdge(dut.clk)
+    return result
+
+
+def flip_ram(dut, entry, address, bit):
+    cell = dut.u_dut.u_ram.g_model.storage[(entry << SADDR_BITS) + address]
+    cell.value = int(cell.value) ^ (1 << bit)
+
+
+def flip_copy(dut, entry, address, bit):
+    copy = dut.u_dut.header_copy
+    copy.value = int(copy.value) ^ (1 << ((entry * HDR_WORDS + address) * WORD_BITS + bit))
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_header_copy(dut):
+    """Every bit of every header word flipped in the RAM is repaired from the copy, and a copy
+    that fails its own check repairs nothing."""
+    Clock(dut.clk, 2, unit="ns").start()
+    for name, value in IDLE.items():
+        getattr(dut, name).value = value
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 4)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+
+    # Fill two entries and pop the first, so the head is entry 1
+    rng = random.Random(77)
+    entries = []
+    for _ in range(2):
+        words = {address: rng.getrandbits(36) for address in range(HDR_WORDS)}
+        words.update({address: rng.getrandbits(36) for address in (16, 200, 383)})
+        await write_entry(dut, words)
+        entries.append(words)
+    dut.rd_pop.value = 1
+    await RisingEdge(dut.clk)
+    dut.rd_pop.value = 0
+    await RisingEdge(dut.clk)
+    words = entries[1]
+    head = 1
+
+    # Flip every bit of every header word, parity bit included, one at a time
+    repaired = 0
+    for address in range(HDR_WORDS):
+        for bit in range(WORD_BITS):
+            flip_ram(dut, head, address, bit)
+            await RisingEdge(dut.clk)
+            got = await read_word(dut, address)
+            assert got == (words[address], 1, 1), \
+                f"header word {address} bit {bit}: read {got[0]:#x} perr {got[1]} repaired {got[2]}"
+            flip_ram(dut, head, address, bit)
+            await RisingEdge(dut.clk)
+            repaired += 1
+        dut._log.info("header word %d: all %d flips repaired", address, WORD_BITS)
+
+    # A flipped data word is reported and never repaired
+    for address in (16, 200, 383):
+        flip_ram(dut, head, address, 5)
+        await RisingEdge(dut.clk)
+        got = await read_word(dut, address)
+        assert got == (words[address] ^ (1 << 5), 1, 0), f"data word {address}: {got}"
+        flip_ram(dut, head, address, 5)
+        await RisingEdge(dut.clk)
+
+    # A copy that fails its check: the RAM word passes alone, and a double error stays visible
+    for address in range(HDR_WORDS):
+        bit = rng.randrange(WORD_BITS)
+        flip_copy(dut, head, address, bit)
+        await RisingEdge(dut.clk)
+        got = await read_word(dut, address)
+        assert got == (words[address], 0, 0), f"header word {address} with a bad copy: {got}"
+        flip_ram(dut, head, address, 3)
+        await RisingEdge(dut.clk)
+        got = await read_word(dut, address)
+        assert got == (words[address] ^ (1 << 3), 1, 0), f"header word {address} with both bad: {got}"
+        flip_ram(dut, head, address, 3)
+        await RisingEdge(dut.clk)
+        flip_copy(dut, head, address, bit)
+        await RisingEdge(dut.clk)
+    dut._log.info("%d header flips repaired, copy failures reported for all %d header words",
+                  repaired, HDR_WORDS)
+
+    # Every word reads back clean once the flips are undone
+    for address, data in words.items():
+        got = await read_word(dut, address)
+        assert got == (data, 0, 0), f"word {address} after the flips: {got}"

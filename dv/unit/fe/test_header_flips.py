@@ -1,0 +1,194 @@
+"""Search front end on the state buffer, with bit flips in the stored state headers."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles
+
+from tdm_model import Job
+import tdm_words as tw
+from test_search_fe import Bench, CFG, add_prb
+
+HDR_WORDS = tw.HDR_WORDS_USED
+WORD_BITS = tw.SWORD_W + 1
+SADDR_BITS = 9
+ENTRIES = 4
+
+
+class BufferBench(Bench):
+    """The front end reads the real state buffer, which the bench writes as tdm_lll would.
+
+    A recompute rewrites the head entry with the same words. Each entry may carry one flip,
+    (word, bit, copy_too), applied in the RAM once the entry is committed, and in the header
+    copy as well when copy_too is set.
+    """
+
+    def __init__(self, dut, seed, **options):
+        super().__init__(dut, seed, **options)
+        self.written = 0
+        self.popped = 0
+        self.job = None
+        self.redo_wanted = False
+        self.invalidated = False
+        self.committed = None
+        self.flipped = []
+
+    async def start(self):
+        dut = self.dut
+        Clock(dut.clk, 2, unit="ns").start()
+        for name in ("re_valid", "re_data", "wr_valid", "wr_addr", "wr_data", "wr_commit",
+                     "wr_redo", "wr_drop", "inject", "chan_free_ready", "recompute_ready",
+                     "llr_bank_free", "stage_free", "tok_ready", "y0_ready", "ended", "abort"):
+            getattr(dut, name).value = 0
+        dut.cfg.value = tw.pack(CFG, self.cfg)
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 5)
+        dut.rst_n.value = 1
+
+    def sample_state(self, cycle):
+        dut = self.dut
+        ready = int(dut.wr_ready.value)
+        if self.job is not None and ready:
+            words, redo, entry = self.job
+            if int(dut.wr_valid.value):
+                words.pop(0)
+            elif int(dut.wr_commit.value):
+                self.committed = (entry, redo)
+                self.job = None
+        if int(dut.state_invalidate.value):
+            self.invalidated = True
+        if int(dut.state_pop.value):
+            self.entries.pop(0)
+            self.popped += 1
+        if int(dut.recompute_valid.value) and int(dut.recompute_ready.value):
+            self.recomputes.append(tw.unpack(tw.PRB_INFO, int(dut.recompute_data.value)))
+            assert self.invalidated, "recompute request before the entry was invalidated"
+            self.redo_wanted = True
+
+    def drive_state(self, cycle):
+        dut = self.dut
+
+        # Flip the entry just committed
+        if self.committed is not None:
+            entry, redo = self.committed
+            self.committed = None
+            slot = (self.popped if redo else self.written - 1) % ENTRIES
+            if entry.flip is not None and not redo:
+                word, bit, copy_too = entry.flip
+                cell = dut.u_buf.u_ram.g_model.storage[(slot << SADDR_BITS) + word]
+                cell.value = int(cell.value) ^ (1 << bit)
+                if copy_too:
+                    copy = dut.u_buf.header_copy
+                    copy.value = int(copy.value) ^ (1 << ((slot * HDR_WORDS + word) * WORD_BITS + bit))
+                self.flipped.append(entry.flip)
+
+        # Start the redo of the head entry, or the next new entry while there is room
+        if self.job is None and self.redo_wanted:
+            self.redo_wanted = False
+            self.invalidated = False
+            head = self.entries[0]
+            self.job = (sorted(head.words.items()), 1, head)
+        elif self.job is None and self.written < self.popped + len(self.entries) \
+                and self.written - self.popped < ENTRIES:
+            entry = self.entries[self.written - self.popped]
+            self.written += 1
+            self.job = (sorted(entry.words.items()), 0, entry)
+
+        # Drive one word, or the commit after the last one
+        if self.job is None:
+            dut.wr_valid.value = 0
+            dut.wr_commit.value = 0
+            dut.wr_redo.value = 0
+        else:
+            words, redo, _ = self.job
+            dut.wr_redo.value = redo
+            if words:
+                dut.wr_valid.value = 1
+                dut.wr_addr.value = words[0][0]
+                dut.wr_data.value = words[0][1]
+                dut.wr_commit.value = 0
+            else:
+                dut.wr_valid.value = 0
+                dut.wr_commit.value = 1
+
+
+def info_of(words):
+    header = 0
+    for index in range(HDR_WORDS):
+        header |= words[tw.SA_HDR + index] << (tw.SWORD_W * index)
+    return tw.unpack(tw.STATE_HDR, header)["info"]
+
+
+async def run_flips(dut, seed, flips, untrusted=()):
+    """One PRB per flip between clean PRBs, each flip repaired by the copy unless listed as
+    untrusted, in which case the copy fails too and the PRB must come out erased."""
+    bench = BufferBench(dut, seed=seed, watermark=0xFFFF)
+    await bench.start()
+    rng = random.Random(seed)
+    job = Job(layers=2, mods=(1, 2), m=4, c=40, tag=seed & 0xFF, seq=seed % 16, prb_count=273)
+    expected = []
+    items = [None] + list(flips) + [None]
+    for number, flip in enumerate(items):
+        broken = flip is not None and flip in untrusted
+        hits = [{flip[0]}] if flip is not None and not broken else ()
+        add_prb(bench, rng, job, number, 2, number % 2, number % 8, first_prb=number == 0,
+                last_prb=number == len(items) - 1, hits=hits, second_hit=broken)
+        entry = bench.entries[-1]
+        entry.flip = None if flip is None else (flip[0], flip[1], broken)
+        if flip is not None and not broken:
+            request = info_of(entry.words)
+            request["recompute"] = 1
+            expected.append(request)
+    for token in bench.expected_tokens:
+        token["flags"]["tightened"] = 0
+    await bench.run(limit=40000)
+    assert len(bench.flipped) == len(flips), f"{len(bench.flipped)} of {len(flips)} flips applied"
+    assert len(bench.recomputes) == len(expected), \
+        f"{len(bench.recomputes)} recompute requests, expected {len(expected)}"
+    for index, (got, want) in enumerate(zip(bench.recomputes, expected)):
+        assert got == want, f"recompute request {index}: {got} != {want}"
+    dut._log.info("%d flips: %d recomputes named their PRB, %d PRBs erased, every other PRB exact",
+                  len(flips), len(expected), len(untrusted))
+
+
+def word_flips(word):
+    return [(word, bit) for bit in range(WORD_BITS)]
+
+
+# Every bit of every header word, one word per test to keep each run short
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_header_word_0(dut):
+    """Each of the 37 bits of header word 0 flipped in the RAM, repaired from the copy."""
+    await run_flips(dut, 40, word_flips(0))
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_header_word_1(dut):
+    """Each bit of header word 1 (PRB, channel entry, flags) flipped, repaired from the copy."""
+    await run_flips(dut, 41, word_flips(1))
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_header_word_2(dut):
+    """Each bit of header word 2 flipped, repaired from the copy."""
+    await run_flips(dut, 42, word_flips(2))
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_header_word_3(dut):
+    """Each bit of header word 3 flipped, repaired from the copy."""
+    await run_flips(dut, 43, word_flips(3))
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_header_word_4(dut):
+    """Each bit of header word 4 (job sequence number and tag) flipped, repaired from the copy."""
+    await run_flips(dut, 44, word_flips(4))
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_header_untrusted(dut):
+    """A header word that fails in the RAM and in the copy erases its PRB without a recompute."""
+    flips = [(0, 7), (2, 20), (3, 35), (0, 36)]
+    await run_flips(dut, 45, flips, untrusted=set(flips))
