@@ -337,12 +337,15 @@ def zero_prb_flags():
 
 def add_prb(bench, rng, job, prb, count, bank, chan_entry, first_prb=False, last_prb=False,
             header_erased=False, erased_res=(), hits=(), second_hit=False, erase_from=None,
-            hold=0, after_abort=False, with_res=True):
-    """Queue one PRB: its state entry, REs and every expected output."""
+            hold=0, after_abort=False, with_res=True, adjust=None, ys=None):
+    """Queue one PRB: its state entry, REs and every expected output. adjust may change the
+    state before it is stored, and ys replaces the received vectors."""
     generator = np.random.default_rng(rng.randint(0, 1 << 30))
     H = stimulus.rayleigh_channel(generator, job.layers)
     case = stimulus.transmit(generator, H, job, 20.0, count)
     state = bt.prepare(case.H_q, case.nvar_q, job, erased=header_erased)
+    if adjust is not None:
+        adjust(state)
     flags = {"erased": int(header_erased), "rank_def": int(state.rank_def),
              "capped": int(state.prb_capped), "recomputed": 0}
     words = tw.state_words(state, job, prb=prb, chan_entry=chan_entry, flags=flags)
@@ -369,7 +372,7 @@ def add_prb(bench, rng, job, prb, count, bank, chan_entry, first_prb=False, last
     bench.expected_loads.setdefault(("llr",), []).append(
         (dict(tw.llr_words(words)), int(erase_banks or erase_from is not None), bank, tag))
     for re_idx in range(count if with_res else 0):
-        y = case.y_q[re_idx]
+        y = case.y_q[re_idx] if ys is None else ys[re_idx]
         erased = re_idx in erased_res or erase_banks
         y0, y_red = bt.frontend(state, y)
         first = re_idx == 0
@@ -695,3 +698,55 @@ async def test_header_hit_first(dut):
         (job.seq, job.tag, 5, 3), "recompute request does not name the PRB"
     assert request["recompute"]
 
+
+Q_MAX = (1 << 17) - 1
+Y_MAX = (1 << 15) - 1
+Y_MIN = -(1 << 15)
+
+
+def full_scale_state(qh, qh_red, s, s_red):
+    """Every coefficient of Qh and Qh_red set to one value, and s and s_red to another."""
+    def adjust(state):
+        state.Qh = np.tile(np.array(qh, dtype=np.int64), (8, 8, 1))
+        state.Qh_red = np.tile(np.array(qh_red, dtype=np.int64), (8, 8, 1))
+        state.s = np.tile(np.array(s, dtype=np.int64), (8, 1))
+        state.s_red = np.tile(np.array(s_red, dtype=np.int64), (8, 1))
+    return adjust
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_full_scale(dut):
+    """Full-scale coefficients and received vectors drive every row of y0 and y_red into both
+    saturation bounds, in the real and the imaginary part."""
+    bench = Bench(dut, seed=31, watermark=0xFFFF)
+    await bench.start()
+    rng = random.Random(3111)
+    job = Job(layers=8, mods=(3,) * 8, m=8, c=64, tag=12, seq=1)
+    vectors = [
+        [(Y_MAX, 0)] * 8, [(Y_MIN, 0)] * 8, [(0, Y_MAX)] * 8, [(0, Y_MIN)] * 8,
+        [(Y_MAX, Y_MAX)] * 8, [(Y_MIN, Y_MIN)] * 8, [(Y_MAX, Y_MIN)] * 8,
+        [(rng.choice((Y_MIN, Y_MAX)), rng.choice((Y_MIN, Y_MAX))) for _ in range(8)],
+    ]
+    cases = [
+        ((Q_MAX, 0), (-Q_MAX - 1, 0), (0, 0), (0, 0)),
+        ((Q_MAX, Q_MAX), (-Q_MAX - 1, Q_MAX), (Q_MAX, -Q_MAX - 1), (-Q_MAX - 1, Q_MAX)),
+        ((-Q_MAX - 1, -Q_MAX - 1), (0, Q_MAX), (0, 0), (Q_MAX, Q_MAX)),
+    ]
+    for prb, (qh, qh_red, s, s_red) in enumerate(cases):
+        add_prb(bench, rng, job, prb, len(vectors), prb % 2, prb, first_prb=prb == 0,
+                last_prb=prb == len(cases) - 1, adjust=full_scale_state(qh, qh_red, s, s_red),
+                ys=vectors)
+    for token in bench.expected_tokens:
+        token["flags"]["tightened"] = 0
+
+    # Count the saturated values the model expects in each part, so the test cannot pass on
+    # unsaturated data
+    bound = (1 << 17) - 1
+    for part, name in enumerate(("real", "imaginary")):
+        values = [value for token in bench.expected_y0 for value in token["y0"][part::2]]
+        values += [value for token in bench.expected_tokens for value in token["yred"][part::2]]
+        high = sum(value == bound for value in values)
+        low = sum(value == -bound - 1 for value in values)
+        dut._log.info("model, %s parts: %d at the upper bound, %d at the lower bound", name, high, low)
+        assert high > 0 and low > 0, f"the {name} parts do not reach both bounds"
+    await bench.run()
