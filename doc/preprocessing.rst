@@ -323,6 +323,11 @@ is 2048 words of 37 bits. The whole RAM, parity included, fits one
 ``fakeram7_2048x39`` macro, whose two top bits are written as zero and never read. No
 separate parity macro is needed.
 
+The header words (offsets 0 to 4) of every entry are also kept in flops, 37 bits each with
+their own parity, written by the same writes as the RAM. A header word read from the RAM
+with a parity error is replaced by its copy when the copy passes its own check. The copy
+always holds the true parity, so an injected flip reaches the RAM word only.
+
 Write port
 ~~~~~~~~~~
 
@@ -366,6 +371,9 @@ Read port
    * - ``rvalid``, ``rdata``, ``perr``
      - the word read, exactly 2 cycles after ``rd_en``. ``perr`` is high when its
        parity does not match.
+   * - ``repaired``
+     - with ``perr``, a header word whose copy passed its check, and ``rdata`` is that
+       copy
    * - ``pop``
      - frees the head entry, which may be complete or invalidated
    * - ``invalidate``
@@ -387,7 +395,7 @@ Parity injection
 A cycle with ``ctl.inject[0]`` high requests a parity flip. The next word written, in
 that cycle or later, is stored with inverted parity, and the request is then cleared.
 The buffer raises no event itself. The reader sees ``perr`` and raises
-``EV_PARITY_STATE``. ``busy`` is high while an entry is taken or being written.
+``EV_PARITY_STATE``. A flipped header word therefore reads as repaired. ``busy`` is high while an entry is taken or being written.
 
 Checks
 ~~~~~~

@@ -33,8 +33,13 @@ Datapath
 ~~~~~~~~
 
 An RE that is not erased occupies the issue stage for 4 cycles, one group of four rows a
-cycle (rows 0 to 7 give ``y0``, rows 8 to 15 give ``y_red``). Every product has its own
-register stage, and the results appear 8 cycles after the last group. The front end
+cycle (rows 0 to 7 give ``y0``, rows 8 to 15 give ``y_red``). The coefficients and the
+shift vector of the group are selected from the bank into registers first, together with
+one copy of ``y`` per row, so every multiplier takes its operands straight from registers.
+Each product is then split at bit 16, and the upper and lower parts are summed over the
+antennas in two separate trees that are joined only in the rounding stage. This keeps
+every adder far narrower than the 38-bit product sum and gives the same result bit for
+bit. The results appear 9 cycles after the last group. The front end
 therefore takes one RE every 4 cycles, which is faster than the stages. An erased RE and a
 marker use one issue cycle and carry zeros.
 
@@ -166,14 +171,27 @@ Parity recovery
 
 A word read with ``perr`` is not written. The loader raises ``EV_PARITY_STATE``, waits for
 its reads to return, invalidates the entry and sends the header's ``tdm_prb_info_t`` with
-``recompute = 1`` on ``recompute_o``. When the entry is available again it reads the header
+``recompute = 1`` on ``recompute_o``. The request must name the PRB that was hit, so it
+never comes from a header word that the error could have changed. ``tdm_state_buf`` keeps
+a copy of the header words of every entry in flops, written from the same writes as the
+RAM and with its own parity bit per word. When a header word fails its parity check and
+its copy passes, the buffer returns the copy with ``perr`` and ``repaired`` high. When the
+copy fails as well, ``repaired`` stays low and the header cannot be trusted. The loader
+then sends no request and erases the PRB as on a second hit, from the consumer being
+loaded on. When the entry is available again it reads the header
 again and resumes with the consumer that failed. Consumers loaded before the hit keep
 their banks, because a recompute gives the same words. A second hit on the same entry
 erases the PRB from the failing consumer on. That consumer and every later one get banks
 loaded as erased, so the PRB's tokens leave erased even when the front end has already
 computed them. The loader reads the whole header even after a hit and keeps header words read
-with ``perr``, because the recompute request must name the PRB. If the job has ended while the loader waits for the recompute, the entry
-is popped.
+with ``perr``, which are then the buffer's copy. If the job has ended while the loader waits
+for the recompute, or the header cannot be trusted and its job has ended, the entry is
+popped.
+
+Note that the erase after an untrusted header uses the job and PRB of the header words that
+passed their check. When the word that failed in both places holds ``job.seq`` (word 4) or
+the PRB number and channel entry (word 1), the PRB cannot be identified. Its tokens then
+wait for a context that never matches, and only an abort recovers the block.
 
 Backlog watermark
 ~~~~~~~~~~~~~~~~~
@@ -274,8 +292,16 @@ state buffer, the stage banks and the LLR banks. It covers back-to-back jobs and
 switches with bank reloads and random stalls, erased REs and PRBs, the backlog rule with a
 slow output, one and two parity hits, a second hit after the front end and the first
 stages were loaded, an all-erased PRB whose REs arrive before its state entry, an abort
-while every bank holds a PRB without REs, and an abort in the middle of a PRB. Every bank
-load is checked against its tag.
+while every bank holds a PRB without REs, and an abort in the middle of a PRB. Full-scale
+coefficients and received vectors drive ``y0`` and ``y_red`` into both saturation bounds in
+the real and the imaginary part. Every bank load is checked against its tag.
+
+The ``search_fe_header`` test runs the front end on the real ``tdm_state_buf``. It flips
+each of the 37 bits of each of the 5 header words in the RAM, one PRB per flip, and checks
+that every recompute request equals the stored ``tdm_prb_info_t`` of the PRB that was hit
+and that every token, ``y0`` word and bank load of every PRB matches the model. Four
+further PRBs fail in the RAM and in the copy of words 0, 2 and 3, and must leave erased
+with no request.
 
 ``dv/unit/stages`` runs the stage pipeline against the model's search, including erased
 REs that wait for late banks and an abort with REs in the stages. The ``bank_tag`` test
