@@ -34,13 +34,14 @@ Datapath
 
 An RE that is not erased occupies the issue stage for 4 cycles, one group of four rows a
 cycle (rows 0 to 7 give ``y0``, rows 8 to 15 give ``y_red``). The coefficients and the
-shift vector of the group are selected from the bank into registers first, together with
-one copy of ``y`` per row, so every multiplier takes its operands straight from registers.
-Each product is then split at bit 16, and the upper and lower parts are summed over the
-antennas in two separate trees that are joined only in the rounding stage. This keeps
-every adder far narrower than the 38-bit product sum and gives the same result bit for
-bit. The results appear 9 cycles after the last group. The front end
-therefore takes one RE every 4 cycles, which is faster than the stages. An erased RE and a
+shift vector of the group are first selected from the bank into registers, so every
+multiplier takes its operands straight from registers. Each 18 by 16 product is computed
+as four partial products of 9 coefficient bits by 8 bits of ``y``, one per weight class,
+and each class is summed over the antennas in a tree of its own. The classes are joined
+in three stages after the trees, which keeps every adder narrow, and the result is the
+same bit for bit. The operand registers are kept in two copies, one for each half of the
+other operand, to halve their fan-out. The results appear 11 cycles after the last group.
+The front end therefore takes one RE every 4 cycles, which is faster than the stages. An erased RE and a
 marker use one issue cycle and carry zeros.
 
 The front end sends every token to the stages together with its ``y0`` word to the side
