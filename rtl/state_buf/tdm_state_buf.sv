@@ -49,6 +49,7 @@ module tdm_state_buf
   logic write_header;
   logic read_header;
   logic header_pending;
+  logic [RAM_WIDTH-1:0] copy_select;
   logic [RAM_WIDTH-1:0] copy_word;
   logic ram_error;
   logic copy_good;
@@ -152,9 +153,18 @@ module tdm_state_buf
     end
   end
 
+  // Select the copy of the word read, never past the last header word
+  always_comb begin
+    copy_select = '0;
+    for (int unsigned index = 0; index < HDR_USED; index++) begin
+      copy_select = copy_select
+                  | ({RAM_WIDTH{state_rd.rd_addr == SADDR_W'(SA_HDR + index)}} & header_copy[head][index]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (read_header) begin
-      copy_word <= header_copy[head][HDR_INDEX_W'(state_rd.rd_addr - SADDR_W'(SA_HDR))];
+      copy_word <= copy_select;
     end
   end
 
