@@ -403,8 +403,9 @@ Checks
 The bound checker ``tdm_state_buf_checker`` asserts the port rules above: at most four
 entries, ``avail`` equal to the head entry's state, no write granted in a read cycle,
 read data exactly 2 cycles after each read, reads and ``invalidate`` only while
-``avail`` is high, ``pop`` only with an entry present, and ``redo`` only towards an
-invalidated head entry. A refused word must be held unless the writer drops the entry.
+``avail`` is high, ``pop`` only with an entry present, ``redo`` only towards an
+invalidated head entry, and ``repaired`` only together with ``perr``. A refused word must be
+held unless the writer drops the entry.
 
 The unit testbench (``dv/unit/state_buf``) runs random writes, commits, reads, pops,
 invalidations with ``redo`` rewrites, drops and parity injections against a Python
