@@ -302,7 +302,8 @@ each of the 37 bits of each of the 5 header words in the RAM, one PRB per flip, 
 that every recompute request equals the stored ``tdm_prb_info_t`` of the PRB that was hit
 and that every token, ``y0`` word and bank load of every PRB matches the model. Four
 further PRBs fail in the RAM and in the copy of words 0, 2 and 3, and must leave erased
-with no request.
+with no request. An entry of an ended job whose header fails in both places must be popped
+with no request and no context.
 
 ``dv/unit/stages`` runs the stage pipeline against the model's search, including erased
 REs that wait for late banks and an abort with REs in the stages. The ``bank_tag`` test

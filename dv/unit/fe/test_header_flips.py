@@ -8,7 +8,7 @@ from cocotb.triggers import ClockCycles
 
 from tdm_model import Job
 import tdm_words as tw
-from test_search_fe import Bench, CFG, add_prb
+from test_search_fe import Bench, CFG, add_dead_prb, add_prb
 
 HDR_WORDS = tw.HDR_WORDS_USED
 WORD_BITS = tw.SWORD_W + 1
@@ -74,7 +74,7 @@ class BufferBench(Bench):
             entry, redo = self.committed
             self.committed = None
             slot = (self.popped if redo else self.written - 1) % ENTRIES
-            if entry.flip is not None and not redo:
+            if getattr(entry, "flip", None) is not None and not redo:
                 word, bit, copy_too = entry.flip
                 cell = dut.u_buf.u_ram.g_model.storage[(slot << SADDR_BITS) + word]
                 cell.value = int(cell.value) ^ (1 << bit)
@@ -192,3 +192,24 @@ async def test_header_untrusted(dut):
     """A header word that fails in the RAM and in the copy erases its PRB without a recompute."""
     flips = [(0, 7), (2, 20), (3, 35), (0, 36)]
     await run_flips(dut, 45, flips, untrusted=set(flips))
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_header_untrusted_ended(dut):
+    """An untrusted header of an ended job pops its entry with no request and no context."""
+    bench = BufferBench(dut, seed=46, watermark=0xFFFF)
+    await bench.start()
+    rng = random.Random(46)
+    dead = Job(layers=2, mods=(0, 1), m=4, c=50, tag=90, seq=9)
+    live = Job(layers=3, mods=(2, 2, 2), m=8, c=70, tag=91, seq=10)
+    bench.ended = 1 << dead.seq
+    add_dead_prb(bench, rng, dead, 0, 3, first_prb=True)
+    bench.entries[-1].flip = (2, 11, True)
+    add_prb(bench, rng, live, 0, 3, 0, 1, first_prb=True)
+    add_prb(bench, rng, live, 1, 3, 1, 2, last_prb=True)
+    for token in bench.expected_tokens:
+        token["flags"].setdefault("tightened", 0)
+    await bench.run(limit=40000)
+    assert bench.flipped == [(2, 11, True)], f"flips applied: {bench.flipped}"
+    assert not bench.recomputes, f"recompute requests: {bench.recomputes}"
+    dut._log.info("entry of the ended job popped without a request, the next job exact")
