@@ -172,27 +172,30 @@ Parity recovery
 
 A word read with ``perr`` is not written. The loader raises ``EV_PARITY_STATE``, waits for
 its reads to return, invalidates the entry and sends the header's ``tdm_prb_info_t`` with
-``recompute = 1`` on ``recompute_o``. The request must name the PRB that was hit, so it
-never comes from a header word that the error could have changed. ``tdm_state_buf`` keeps
-a copy of the header words of every entry in flops, written from the same writes as the
-RAM and with its own parity bit per word. When a header word fails its parity check and
-its copy passes, the buffer returns the copy with ``perr`` and ``repaired`` high. When the
-copy fails as well, ``repaired`` stays low and the header cannot be trusted. The loader
-then sends no request and erases the PRB as on a second hit, from the consumer being
-loaded on. When the entry is available again it reads the header
+``recompute = 1`` on ``recompute_o``. When the entry is available again it reads the header
 again and resumes with the consumer that failed. Consumers loaded before the hit keep
 their banks, because a recompute gives the same words. A second hit on the same entry
 erases the PRB from the failing consumer on. That consumer and every later one get banks
 loaded as erased, so the PRB's tokens leave erased even when the front end has already
-computed them. The loader reads the whole header even after a hit and keeps header words read
-with ``perr``, which are then the buffer's copy. If the job has ended while the loader waits
-for the recompute, or the header cannot be trusted and its job has ended, the entry is
+computed them. If the job has ended while the loader waits for the recompute, the entry is
 popped.
 
-Note that the erase after an untrusted header uses the job and PRB of the header words that
-passed their check. When the word that failed in both places holds ``job.seq`` (word 4) or
-the PRB number and channel entry (word 1), the PRB cannot be identified. Its tokens then
-wait for a context that never matches, and only an abort recovers the block.
+The request must name the PRB that was hit, so it never comes from a header word that the
+error could have changed. ``tdm_state_buf`` keeps a copy of the header words of every entry
+in flops, written by the same writes as the RAM and with its own parity bit per word. When
+a header word fails its parity check and its copy passes, the buffer returns the copy with
+``perr`` and ``repaired`` high. The loader reads the whole header even after a hit and keeps
+the header words read with ``perr``, which are then the copy.
+
+When a header word fails in the RAM and in the copy, ``repaired`` stays low and the header
+cannot be trusted. The loader then sends no request and erases the PRB as on a second hit,
+from the consumer being loaded on. An entry whose job has ended is popped instead.
+
+Note that this erase uses the header as read, with the failing word taken from the RAM.
+When that word is word 4 (``job.seq``) or word 1 (the PRB number and the channel entry),
+the context can name another PRB. The PRB's tokens then wait for a context that never
+matches, and only an abort recovers the block. This takes two errors in the same header
+word, one in the RAM and one in its copy.
 
 Backlog watermark
 ~~~~~~~~~~~~~~~~~
