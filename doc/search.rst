@@ -33,9 +33,15 @@ Datapath
 ~~~~~~~~
 
 An RE that is not erased occupies the issue stage for 4 cycles, one group of four rows a
-cycle (rows 0 to 7 give ``y0``, rows 8 to 15 give ``y_red``). Every product has its own
-register stage, and the results appear 8 cycles after the last group. The front end
-therefore takes one RE every 4 cycles, which is faster than the stages. An erased RE and a
+cycle (rows 0 to 7 give ``y0``, rows 8 to 15 give ``y_red``). The coefficients and the
+shift vector of the group are first selected from the bank into registers, so every
+multiplier takes its operands straight from registers. Each 18 by 16 product is computed
+as four partial products of 9 coefficient bits by 8 bits of ``y``, one per weight class,
+and each class is summed over the antennas in a tree of its own. The classes are joined
+in three stages after the trees, which keeps every adder narrow, and the result is the
+same bit for bit. The operand registers are kept in two copies, one for each half of the
+other operand, to halve their fan-out. The results appear 11 cycles after the last group.
+The front end therefore takes one RE every 4 cycles, which is faster than the stages. An erased RE and a
 marker use one issue cycle and carry zeros.
 
 The front end sends every token to the stages together with its ``y0`` word to the side
@@ -171,9 +177,25 @@ again and resumes with the consumer that failed. Consumers loaded before the hit
 their banks, because a recompute gives the same words. A second hit on the same entry
 erases the PRB from the failing consumer on. That consumer and every later one get banks
 loaded as erased, so the PRB's tokens leave erased even when the front end has already
-computed them. The loader reads the whole header even after a hit and keeps header words read
-with ``perr``, because the recompute request must name the PRB. If the job has ended while the loader waits for the recompute, the entry
-is popped.
+computed them. If the job has ended while the loader waits for the recompute, the entry is
+popped.
+
+The request must name the PRB that was hit, so it never comes from a header word that the
+error could have changed. ``tdm_state_buf`` keeps a copy of the header words of every entry
+in flops, written by the same writes as the RAM and with its own parity bit per word. When
+a header word fails its parity check and its copy passes, the buffer returns the copy with
+``perr`` and ``repaired`` high. The loader reads the whole header even after a hit and keeps
+the header words read with ``perr``, which are then the copy.
+
+When a header word fails in the RAM and in the copy, ``repaired`` stays low and the header
+cannot be trusted. The loader then sends no request and erases the PRB as on a second hit,
+from the consumer being loaded on. An entry whose job has ended is popped instead.
+
+Note that this erase uses the header as read, with the failing word taken from the RAM.
+When that word is word 4 (``job.seq``) or word 1 (the PRB number and the channel entry),
+the context can name another PRB. The PRB's tokens then wait for a context that never
+matches, and only an abort recovers the block. This takes two errors in the same header
+word, one in the RAM and one in its copy.
 
 Backlog watermark
 ~~~~~~~~~~~~~~~~~
@@ -274,8 +296,17 @@ state buffer, the stage banks and the LLR banks. It covers back-to-back jobs and
 switches with bank reloads and random stalls, erased REs and PRBs, the backlog rule with a
 slow output, one and two parity hits, a second hit after the front end and the first
 stages were loaded, an all-erased PRB whose REs arrive before its state entry, an abort
-while every bank holds a PRB without REs, and an abort in the middle of a PRB. Every bank
-load is checked against its tag.
+while every bank holds a PRB without REs, and an abort in the middle of a PRB. Full-scale
+coefficients and received vectors drive ``y0`` and ``y_red`` into both saturation bounds in
+the real and the imaginary part. Every bank load is checked against its tag.
+
+The ``search_fe_header`` test runs the front end on the real ``tdm_state_buf``. It flips
+each of the 37 bits of each of the 5 header words in the RAM, one PRB per flip, and checks
+that every recompute request equals the stored ``tdm_prb_info_t`` of the PRB that was hit
+and that every token, ``y0`` word and bank load of every PRB matches the model. Four
+further PRBs fail in the RAM and in the copy of words 0, 2 and 3, and must leave erased
+with no request. An entry of an ended job whose header fails in both places must be popped
+with no request and no context.
 
 ``dv/unit/stages`` runs the stage pipeline against the model's search, including erased
 REs that wait for late banks and an abort with REs in the stages. The ``bank_tag`` test
