@@ -24,10 +24,10 @@ module tdm_ingest_jobs
   tdm_job_t entries[STARTED_JOBS];
   logic [PTR_W-1:0] read_ptr;
   logic [PTR_W-1:0] write_ptr;
+  tdm_job_t head_next;
 
   assign full = (count == COUNT_W'(STARTED_JOBS));
   assign head_valid = (count != '0);
-  assign head_job = entries[read_ptr];
 
   // Tag of any job behind the head
   always_comb begin
@@ -62,6 +62,24 @@ module tdm_ingest_jobs
     if (push) begin
       entries[write_ptr] <= push_job;
     end
+  end
+
+  // Hold the head in its own register so that no pointer read sits in front of the framing
+  // decisions. It always equals the entry at the read pointer, including the one being written.
+  always_comb begin
+    head_next = head_job;
+    if (pop) begin
+      head_next = entries[PTR_W'(read_ptr + PTR_W'(1))];
+      if (push && count == COUNT_W'(1)) begin
+        head_next = push_job;
+      end
+    end else if (push && count == '0) begin
+      head_next = push_job;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    head_job <= head_next;
   end
 
 endmodule
