@@ -21,7 +21,7 @@ module tdm_ctl_ring
 );
 
   tdm_record_t slot_record[RING_DEPTH];
-  logic [INDEX_W-1:0] write_ptr;
+  logic [INDEX_W-1:0] slot_offset[RING_DEPTH];
   logic [INDEX_W-1:0] read_ptr;
   logic [COUNT_W-1:0] write_count;
   logic pop_taken;
@@ -39,31 +39,41 @@ module tdm_ctl_ring
       end
     end else begin
       for (int k = 0; k < RING_DEPTH; k++) begin
-        logic [INDEX_W-1:0] offset;
         logic [INDEX_W-1:0] flush_index;
         tdm_record_t aborted;
-        offset = INDEX_W'(k) - write_ptr;
-        flush_index = offset - INDEX_W'(write);
+        flush_index = slot_offset[k] - INDEX_W'(write);
         aborted = '0;
         aborted.tag = flush_tag[flush_index];
         aborted.status = STATUS_ABORTED;
-        if (write && offset == '0) begin
+        if (write && slot_offset[k] == '0) begin
           slot_record[k] <= write_record;
-        end else if (COUNT_W'(offset) < write_count) begin
+        end else if (COUNT_W'(slot_offset[k]) < write_count) begin
           slot_record[k] <= aborted;
         end
       end
     end
   end
 
-  // Pointers and fill level
+  // Distance of every slot from the write position, kept per slot because a write select
+  // computed from a pointer misses the clock
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_ptr <= '0;
+      for (int k = 0; k < RING_DEPTH; k++) begin
+        slot_offset[k] <= INDEX_W'(k);
+      end
+    end else begin
+      for (int k = 0; k < RING_DEPTH; k++) begin
+        slot_offset[k] <= slot_offset[k] - INDEX_W'(write_count);
+      end
+    end
+  end
+
+  // Read pointer and fill level
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       read_ptr <= '0;
       count <= '0;
     end else begin
-      write_ptr <= write_ptr + INDEX_W'(write_count);
       if (pop_taken) begin
         read_ptr <= read_ptr + 1'b1;
       end
