@@ -2,6 +2,7 @@
 
 module tdm_ctl
   import tdm_pkg::*;
+  import tdm_ctl_pkg::*;
 (
   input  logic                     clk,
   input  logic                     rst_n,
@@ -40,7 +41,6 @@ module tdm_ctl
   tdm_ctl_if.ctl                   out_ctl
 );
 
-  localparam int unsigned WORD_W = AXIL_ADDR_W - 2;
   localparam int unsigned COUNT_W = $clog2(JOB_QUEUE_DEPTH + 1);
   localparam int unsigned SOURCES = 8;
   localparam int unsigned INFO_W = TAG_W + PRB_W;
@@ -48,54 +48,6 @@ module tdm_ctl
   localparam int unsigned EVENT_COUNTER_W = 16;
   localparam int unsigned IRQ_W = 4;
   localparam logic [AXIL_DATA_W-1:0] ID_VALUE = 32'h5444_4D01;
-
-  // Word addresses
-  localparam logic [WORD_W-1:0] A_ID = WORD_W'(12'h000 >> 2);
-  localparam logic [WORD_W-1:0] A_STATUS = WORD_W'(12'h004 >> 2);
-  localparam logic [WORD_W-1:0] A_CONTROL = WORD_W'(12'h008 >> 2);
-  localparam logic [WORD_W-1:0] A_INJECT = WORD_W'(12'h00C >> 2);
-  localparam logic [WORD_W-1:0] A_IRQ_STATUS = WORD_W'(12'h010 >> 2);
-  localparam logic [WORD_W-1:0] A_IRQ_ENABLE = WORD_W'(12'h014 >> 2);
-  localparam logic [WORD_W-1:0] A_WATCHDOG = WORD_W'(12'h020 >> 2);
-  localparam logic [WORD_W-1:0] A_RE_INTERVAL = WORD_W'(12'h024 >> 2);
-  localparam logic [WORD_W-1:0] A_WATERMARK = WORD_W'(12'h028 >> 2);
-  localparam logic [WORD_W-1:0] A_TIGHT_SHIFT = WORD_W'(12'h02C >> 2);
-  localparam logic [WORD_W-1:0] A_LLR_CLIP = WORD_W'(12'h030 >> 2);
-  localparam logic [WORD_W-1:0] A_DESC0 = WORD_W'(12'h040 >> 2);
-  localparam logic [WORD_W-1:0] A_DESC1 = WORD_W'(12'h044 >> 2);
-  localparam logic [WORD_W-1:0] A_DESC2 = WORD_W'(12'h048 >> 2);
-  localparam logic [WORD_W-1:0] A_DESC3 = WORD_W'(12'h04C >> 2);
-  localparam logic [WORD_W-1:0] A_PUSH = WORD_W'(12'h050 >> 2);
-  localparam logic [WORD_W-1:0] A_PUSH_RESULT = WORD_W'(12'h054 >> 2);
-  localparam logic [WORD_W-1:0] A_REC0 = WORD_W'(12'h060 >> 2);
-  localparam logic [WORD_W-1:0] A_REC1 = WORD_W'(12'h064 >> 2);
-  localparam logic [WORD_W-1:0] A_REC2 = WORD_W'(12'h068 >> 2);
-  localparam logic [WORD_W-1:0] A_REC3 = WORD_W'(12'h06C >> 2);
-  localparam logic [WORD_W-1:0] A_REC4 = WORD_W'(12'h070 >> 2);
-  localparam logic [WORD_W-1:0] A_REC_POP = WORD_W'(12'h074 >> 2);
-  localparam logic [WORD_W-1:0] A_LOG_STATUS = WORD_W'(12'h080 >> 2);
-  localparam logic [WORD_W-1:0] A_LOG0 = WORD_W'(12'h084 >> 2);
-  localparam logic [WORD_W-1:0] A_LOG1 = WORD_W'(12'h088 >> 2);
-  localparam logic [WORD_W-1:0] A_LOG_POP = WORD_W'(12'h08C >> 2);
-  localparam logic [WORD_W-1:0] A_EVENT_COUNT = WORD_W'(12'h0C0 >> 2);
-  localparam logic [WORD_W-1:0] A_PERF_CYCLES = WORD_W'(12'h100 >> 2);
-  localparam logic [WORD_W-1:0] A_PERF_RES_OUT = WORD_W'(12'h104 >> 2);
-  localparam logic [WORD_W-1:0] A_PERF_QR_BUSY = WORD_W'(12'h108 >> 2);
-  localparam logic [WORD_W-1:0] A_PERF_QR_PRBS = WORD_W'(12'h10C >> 2);
-  localparam logic [WORD_W-1:0] A_PERF_LLL_BUSY = WORD_W'(12'h110 >> 2);
-  localparam logic [WORD_W-1:0] A_PERF_LLL_PRBS = WORD_W'(12'h114 >> 2);
-  localparam logic [WORD_W-1:0] A_PERF_CLEAR = WORD_W'(12'h118 >> 2);
-
-  // Reserved descriptor bits
-  localparam logic [AXIL_DATA_W-1:0] DESC0_RESERVED = 32'hFC80_0000;
-  localparam logic [AXIL_DATA_W-1:0] DESC1_RESERVED = 32'hFE00_FE00;
-  localparam logic [AXIL_DATA_W-1:0] DESC3_RESERVED = 32'hFFFF_FF00;
-
-  // Interrupt causes
-  localparam int unsigned IRQ_RECORD = 0;
-  localparam int unsigned IRQ_REJECT = 1;
-  localparam int unsigned IRQ_EVENT = 2;
-  localparam int unsigned IRQ_IDLE = 3;
 
   // Sources of the error log
   localparam int unsigned SRC_CTL = 0;
@@ -126,7 +78,6 @@ module tdm_ctl
   tdm_job_t push_job;
   logic [SEQ_W-1:0] next_seq;
   logic [AXIL_DATA_W-1:0] push_result;
-  logic [PRB_W:0] prb_end;
 
   logic abort_write;
   logic flush_write;
@@ -145,7 +96,6 @@ module tdm_ctl
   logic [JOB_QUEUE_DEPTH-1:0] ended;
   logic [JOB_QUEUE_DEPTH-1:0] live;
   logic [JOB_QUEUE_DEPTH-1:0][TAG_W-1:0] live_tag;
-  logic [JOB_QUEUE_DEPTH-1:0] tag_match;
   logic [COUNT_W:0] outstanding;
 
   tdm_record_t record;
@@ -193,10 +143,11 @@ module tdm_ctl
 
   logic unused;
 
-  // Protection bits, byte strobes and read strobes carry no meaning here
+  // Protection bits, byte strobes and read strobes carry no meaning here. The sequence number and
+  // the outstanding count are kept for the bound checkers.
   assign unused = ^{s_axil_awprot, s_axil_arprot, s_axil_wstrb, write_addr[1:0], read_addr[1:0],
                     ingest_ctl.prb_done, state_ctl.prb_done, search_ctl.prb_done,
-                    llr_ctl.prb_done, running, read_en};
+                    llr_ctl.prb_done, running, read_en, next_seq, outstanding};
 
   // Register port
   tdm_ctl_axil u_axil (
@@ -249,11 +200,6 @@ module tdm_ctl
   assign write_error = !mapped(write_word);
   assign read_error = !mapped(read_word);
 
-  function automatic logic write_to(logic enable, logic [WORD_W-1:0] actual,
-                                    logic [WORD_W-1:0] word);
-    return enable && (actual == word);
-  endfunction
-
   // Settings
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -283,95 +229,27 @@ module tdm_ctl
     end
   end
 
-  // Descriptor staging
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      desc <= '0;
-    end else begin
-      for (int w = 0; w < 4; w++) begin
-        if (write_to(write_en, write_word, A_DESC0 + WORD_W'(w))) begin
-          desc[w] <= write_data;
-        end
-      end
-    end
-  end
-
-  // Descriptor fields
-  always_comb begin
-    push_job = '0;
-    push_job.seq = next_seq;
-    push_job.tag = desc[0][7:0];
-    push_job.layers = desc[0][11:8];
-    push_job.m = desc[0][15:12];
-    push_job.delta = desc[0][22:16];
-    push_job.adaptive_en = desc[0][24];
-    push_job.lll_en = desc[0][25];
-    push_job.first_prb = desc[1][8:0];
-    push_job.prb_count = desc[1][24:16];
-    push_job.mods = desc[2][15:0];
-    push_job.c = desc[2][23:16];
-    push_job.swap_cap = desc[2][31:24];
-    push_job.llr_scale = desc[3][7:0];
-  end
-
-  // Push checks, lowest code first
-  assign outstanding = (COUNT_W + 1)'(queue_count) + (COUNT_W + 1)'(run_count)
-                     + (COUNT_W + 1)'(ring_count);
-  assign prb_end = (PRB_W + 1)'(push_job.first_prb) + (PRB_W + 1)'(push_job.prb_count);
-
-  // Tags of queued and running jobs
-  always_comb begin
-    for (int s = 0; s < JOB_QUEUE_DEPTH; s++) begin
-      tag_match[s] = live[s] && (live_tag[s] == push_job.tag);
-    end
-  end
-
-  always_comb begin
-    if (queue_count >= COUNT_W'(JOB_QUEUE_DEPTH)) begin
-      push_reason = REJ_QUEUE_FULL;
-    end else if (outstanding >= (COUNT_W + 1)'(RING_DEPTH)) begin
-      push_reason = REJ_RING_FULL;
-    end else if (push_job.first_prb >= PRB_W'(NUM_PRB)) begin
-      push_reason = REJ_FIRST_PRB;
-    end else if (push_job.prb_count == '0 || push_job.prb_count > PRB_W'(PRB_COUNT_MAX)) begin
-      push_reason = REJ_PRB_COUNT;
-    end else if (prb_end > (PRB_W + 1)'(NUM_PRB)) begin
-      push_reason = REJ_PRB_RANGE;
-    end else if (push_job.layers == '0 || push_job.layers > LAYER_W'(MAX_LAYERS)) begin
-      push_reason = REJ_LAYERS;
-    end else if (push_job.delta < DELTA_W'(DELTA_MIN) || push_job.delta > DELTA_W'(DELTA_MAX)) begin
-      push_reason = REJ_DELTA;
-    end else if (push_job.m == '0 || push_job.m > M_W'(MAX_M)) begin
-      push_reason = REJ_M;
-    end else if ((desc[0] & DESC0_RESERVED) != '0 || (desc[1] & DESC1_RESERVED) != '0
-                 || (desc[3] & DESC3_RESERVED) != '0) begin
-      push_reason = REJ_RESERVED;
-    end else if (live[next_seq]) begin
-      push_reason = REJ_SEQ_BUSY;
-    end else if (tag_match != '0) begin
-      push_reason = REJ_DUP_TAG;
-    end else begin
-      push_reason = REJ_NONE;
-    end
-  end
-
-  assign push_write = write_to(write_en, write_word, A_PUSH);
-  assign push_accept = push_write && (push_reason == REJ_NONE);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      next_seq <= '0;
-      push_result <= '0;
-    end else if (push_write) begin
-      if (push_accept) begin
-        next_seq <= next_seq + 1'b1;
-      end
-      push_result[3:0] <= push_reason;
-      push_result[7:4] <= push_accept ? next_seq : '0;
-      push_result[15:8] <= push_job.tag;
-      push_result[23:16] <= push_result[23:16] + 1'b1;
-    end
-  end
+  // Descriptor and push
+  tdm_ctl_push u_push (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .write_en    (write_en),
+    .write_word  (write_word),
+    .write_data  (write_data),
+    .queue_count (queue_count),
+    .run_count   (run_count),
+    .ring_count  (ring_count),
+    .live        (live),
+    .live_tag    (live_tag),
+    .desc        (desc),
+    .push_job    (push_job),
+    .push_write  (push_write),
+    .push_reason (push_reason),
+    .push_accept (push_accept),
+    .next_seq    (next_seq),
+    .push_result (push_result),
+    .outstanding (outstanding)
+  );
 
   // Abort and parity injection pulses
   assign abort_write = write_to(write_en, write_word, A_CONTROL) && write_data[0];
