@@ -56,8 +56,18 @@ module tdm_out
     logic aborted;
   } tally_t;
 
+  // Token with its size in bytes
+  typedef struct packed {
+    tdm_llr_t llr;
+    logic [BITS_W-1:0] bits;
+  } sized_t;
+
+  logic [BITS_W-1:0] in_bits;
+  sized_t in_sized;
+
   logic token_valid;
   logic token_ready;
+  sized_t token_sized;
   tdm_llr_t token;
 
   logic token_erased;
@@ -118,30 +128,39 @@ module tdm_out
   // Settings, queue view and RE index are not needed here
   assign unused = ^{ctl.cfg, ctl.abort, ctl.inject, ctl.queue_valid, ctl.queue_tag, token.re_idx};
 
+  // Size of the RE from its job's layers
+  always_comb begin
+    in_bits = '0;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      if (LAYER_W'(l) < llr_i.data.job.layers) begin
+        in_bits = in_bits + BITS_W'({mod_half_bits(llr_i.data.job.mods[l]), 1'b0});
+      end
+    end
+  end
+
+  // Keep the size with the token in the input buffer, because the masks of the last beat miss
+  // the clock when the sum runs from the buffer output
+  assign in_sized.llr = llr_i.data;
+  assign in_sized.bits = in_bits;
+
   // Input buffer keeps llr_i.ready off the output handshake path
   tdm_elastic #(
-    .T (tdm_llr_t)
+    .T (sized_t)
   ) u_input (
     .clk       (clk),
     .rst_n     (rst_n),
     .in_valid  (llr_i.valid),
     .in_ready  (llr_i.ready),
-    .in_data   (llr_i.data),
+    .in_data   (in_sized),
     .out_valid (token_valid),
     .out_ready (token_ready),
-    .out_data  (token)
+    .out_data  (token_sized)
   );
 
-  // Size of the RE from its job's layers
-  always_comb begin
-    token_bits = '0;
-    for (int l = 0; l < MAX_LAYERS; l++) begin
-      if (LAYER_W'(l) < token.job.layers) begin
-        token_bits = token_bits + BITS_W'({mod_half_bits(token.job.mods[l]), 1'b0});
-      end
-    end
-  end
+  assign token = token_sized.llr;
+  assign token_bits = token_sized.bits;
 
+  // Last beat and its byte count
   always_comb begin
     logic [BITS_W-1:0] bits_less_one;
     bits_less_one = (token_bits == '0) ? '0 : token_bits - 1'b1;
