@@ -337,8 +337,16 @@ module tdm_out
       m_axis_llr_tuser[U_FIRST_PRB] <= first && cur_first_of_prb;
       m_axis_llr_tuser[U_FIRST_JOB] <= first && cur_first_of_job;
       m_axis_llr_tuser[U_LAST_JOB] <= cur_final && cur_last_of_job;
-      m_axis_llr_tlast <= cur_final && cur_last_of_prb;
       out_record <= cur_record;
+    end
+  end
+
+  // Reset tlast with the valid bit so that it is known from reset on
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      m_axis_llr_tlast <= 1'b0;
+    end else if (out_load) begin
+      m_axis_llr_tlast <= cur_final && cur_last_of_prb;
     end
   end
 
