@@ -8,6 +8,7 @@ sdc=""
 models=""
 threads=4
 paths=2000
+stages=""
 defines=()
 groups=()
 while [[ $# -gt 0 ]]; do
@@ -20,6 +21,7 @@ while [[ $# -gt 0 ]]; do
     --group) groups+=("$2"); shift 2 ;;
     --threads) threads="$2"; shift 2 ;;
     --paths) paths="$2"; shift 2 ;;
+    --stages) stages="$2"; shift 2 ;;
     --) shift; break ;;
     *) echo "synth.sh: unknown option $1" >&2; exit 2 ;;
   esac
@@ -50,7 +52,7 @@ if ! tools/elab.sh "${lint_options[@]}" -- "$@" >"$out/lint.log" 2>&1; then
 fi
 
 export SYNTH_TOP="$top" SYNTH_OUT="$out" SYNTH_SDC="$sdc" SYNTH_PLATFORM="$platform"
-export SYNTH_THREADS="$threads" SYNTH_PATHS="$paths"
+export SYNTH_THREADS="$threads" SYNTH_PATHS="$paths" SYNTH_STAGES="$stages"
 export SYNTH_DEFINES="${defines[*]}" SYNTH_GROUPS="${groups[*]}" SYNTH_SOURCES="$*"
 
 echo "synthesis: $top started"

@@ -62,7 +62,13 @@ set_design_rules -no_loops -same_polarity
 read_sdc $::env(SYNTH_SDC)
 set_thread_count $::env(SYNTH_THREADS)
 puts "synthesis: $top"
-synthesize
+
+# Stages guide the equivalence check of the netlist and leave it unchanged
+if {$::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 # Netlist and reports
 write_netlist $out_dir/$top.v

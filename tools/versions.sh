@@ -20,6 +20,8 @@ show "lint" verilator --version
 show "lint" slang --version
 show "simulator" poppy --version
 show "synthesis" gatesyn --version
+show "router" laypnr -version
+show "equivalence" eqcheck --version
 show "cocotb" cocotb-config --version
 show "python" python3 --version
 exit $status
