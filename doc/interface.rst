@@ -54,9 +54,9 @@ Reset
 While ``rst_n`` is low, every ready output (``s_axis_ch_tready``, ``s_axis_re_tready``,
 ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``) is low and every valid output
 (``m_axis_llr_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid``) is low, so no port accepts
-or offers a transfer while the logic behind it is in reset. ``irq`` is low. Reset clears
-the job queue, the status ring, the error log, every counter and every piece of work in
-flight. Registers return to the reset values of the register map.
+or offers a transfer while the logic behind it is in reset. ``irq`` and ``m_axis_llr_tlast`` are
+low. Reset clears the job queue, the status ring, the error log, every counter and every piece of
+work in flight. Registers return to the reset values of the register map.
 
 In the first cycle after ``rst_n`` rises, every port may take a transfer. The block then
 behaves exactly as after power-up. Memory contents are not cleared, and nothing reads a
