@@ -38,6 +38,17 @@ Targets
        Python packages and calls this target.
    * - ``make synth``
      - Synthesizes the design (see the implementation document). Not part of ``make ci``.
+   * - ``make pnr``
+     - Lays out every unit of ``PNR_UNITS`` in turn, proves each routed netlist equal to its RTL and
+       prints the figures of each layout (see the layout section of the implementation document). The
+       target fails when a unit misses a goal. Not part of ``make ci``.
+   * - ``make pnr-<unit>``
+     - Lays out one unit, for example ``make pnr-ctl``.
+   * - ``make pnr-report``
+     - Prints the figures of the layouts in ``build/pnr/``.
+   * - ``make pnr-gate``
+     - Runs the unit test and a reset from unknown register values on the synthesized netlists of
+       ``tdm_out`` and ``tdm_ctl``, which ``make pnr`` writes. Not part of ``make ci``.
    * - ``make throughput``
      - Runs the throughput target job through ``tdm_top``. Not part of ``make ci``.
    * - ``make accuracy``
@@ -67,6 +78,12 @@ These variables change a run:
    * - ``TESTS``
      - ``*``
      - comma-separated name patterns of the tests to run, for example ``make test TESTS='qr_*'``
+   * - ``PNR_UNITS``
+     - ``out ctl ingest state_buf qr_column``
+     - the units and sub-units that ``make pnr`` lays out
+   * - ``PNR_CORES``
+     - ``4``
+     - cores of each layout
    * - ``REQUIRE_ALL``
      - ``1``
      - with ``1``, a unit or top that does not exist yet fails lint and elab instead of being skipped

@@ -1,0 +1,72 @@
+# Layout of units on ASAP7, one unit at a time
+
+PNR := tools/pnr.sh
+PNR_CONFIG := syn/pnr/config.mk
+PNR_REPORT := syn/pnr/report.py
+PNR_BUILD := $(BUILD)/pnr
+PNR_CORES ?= 4
+PNR_UNITS ?= out ctl ingest state_buf qr_column
+
+# Instances laid out: top, sources, utilization in percent and placement density
+PNR_TOP_out := tdm_out_tb_top
+PNR_TOP_ctl := tdm_ctl_tb_top
+PNR_TOP_ingest := tdm_ingest_tb_top
+PNR_TOP_state_buf := tdm_state_buf_tb_top
+PNR_TOP_qr_column := tdm_qr_column
+PNR_FILES_qr_column := $(BASE_FILES) $(COMMON_FILES) rtl/qr/tdm_qr_column.sv
+PNR_GROUP_qr_column := qr_column:tdm_qr_column:
+PNR_UTILIZATION_ingest := 30
+PNR_UTILIZATION_state_buf := 30
+
+pnr_files = $(or $(PNR_FILES_$(1)),$(call shipped_files,tdm_$(1)))
+pnr_group = $(or $(PNR_GROUP_$(1)),$(1):tdm_$(1):)
+
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
+
+pnr:
+	@echo "layout: $(PNR_UNITS)"
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	exit $$status
+
+pnr-report:
+	@mkdir -p $(PNR_BUILD); \
+	status=0; \
+	python3 $(PNR_REPORT) $(addprefix $(PNR_BUILD)/,$(PNR_UNITS)) > $(PNR_BUILD)/summary.txt || status=1; \
+	cat $(PNR_BUILD)/summary.txt; \
+	exit $$status
+
+define pnr_rule
+pnr-$(1):
+	@nice $(PNR) --unit $(1) --top $(PNR_TOP_$(1)) --out $(PNR_BUILD)/$(1) --config $(PNR_CONFIG) \
+	  --sdc $(SYNTH_SDC) --cores $(PNR_CORES) --utilization $(or $(PNR_UTILIZATION_$(1)),40) \
+	  --density $(or $(PNR_DENSITY_$(1)),0.6) --define $(MACRO_DEFINE) --models $(MACRO_MODELS) \
+	  --group '$(call pnr_group,$(1))' -- $(call pnr_files,$(1))
+endef
+$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rule,$(unit))))
+
+# Gate-level runs of the synthesized netlists that fit the simulator
+PNR_GATE := tools/gate.sh
+PNR_GATE_UNITS ?= out ctl
+PNR_GATE_PATH_out := dv/unit/out:dv/unit/ctl
+PNR_GATE_PATH_ctl := dv/unit/ctl
+
+.PHONY: pnr-gate $(addprefix pnr-gate-,$(PNR_GATE_UNITS))
+
+pnr-gate:
+	@status=0; \
+	for unit in $(PNR_GATE_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-gate-$$unit || status=1; \
+	done; \
+	exit $$status
+
+define pnr_gate_rule
+pnr-gate-$(1):
+	@nice $(PNR_GATE) --top $(PNR_TOP_$(1)) --netlist $(PNR_BUILD)/$(1)/syn/$(PNR_TOP_$(1)).v \
+	  --out $(PNR_BUILD)/$(1)/gate --module test_$(1) --pythonpath $(PNR_GATE_PATH_$(1)) \
+	  --reset-tb dv/unit/$(1)/tdm_$(1)_gate_reset_tb.sv -- rtl/pkg/tdm_pkg.sv
+endef
+$(foreach unit,$(PNR_GATE_UNITS),$(eval $(call pnr_gate_rule,$(unit))))
