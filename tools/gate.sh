@@ -44,8 +44,8 @@ if [[ ! -f "$results" ]]; then
   echo "gate: $top test wrote no results"
   status=1
 else
-  cases=$(grep -o '<testcase' "$results" | wc -l)
-  failures=$(grep -oE '<(failure|error)' "$results" | wc -l)
+  cases=$( (grep -o '<testcase' "$results" || true) | wc -l)
+  failures=$( (grep -oE '<(failure|error)' "$results" || true) | wc -l)
   echo "gate: $top test $module, $cases cases, $failures failed"
   [[ $cases -gt 0 && $failures -eq 0 ]] || status=1
 fi
