@@ -11,6 +11,7 @@ cores=4
 threads=2
 utilization=40
 density=0.6
+aspect=1
 models=""
 defines=()
 groups=()
@@ -25,6 +26,7 @@ while [[ $# -gt 0 ]]; do
     --threads) threads="$2"; shift 2 ;;
     --utilization) utilization="$2"; shift 2 ;;
     --density) density="$2"; shift 2 ;;
+    --aspect) aspect="$2"; shift 2 ;;
     --models) models="$2"; shift 2 ;;
     --define) defines+=("$2"); shift 2 ;;
     --group) groups+=("$2"); shift 2 ;;
@@ -81,7 +83,7 @@ flow_status=0
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$out/flow" \
   OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" \
   PNR_HOME="$(dirname "$config")" PNR_UNIT="$unit" PNR_TOP="$top" PNR_NETLIST="$netlist" \
-  PNR_SDC="$sdc" PNR_MACROS="$macros" PNR_UTILIZATION="$utilization" PNR_DENSITY="$density" \
+  PNR_SDC="$sdc" PNR_MACROS="$macros" PNR_UTILIZATION="$utilization" PNR_DENSITY="$density" PNR_ASPECT="$aspect" \
   finish >"$out/flow.log" 2>&1 || flow_status=$?
 if [[ $flow_status -ne 0 ]]; then
   tail -n 30 "$out/flow.log"
