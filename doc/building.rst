@@ -79,7 +79,7 @@ These variables change a run:
      - ``*``
      - comma-separated name patterns of the tests to run, for example ``make test TESTS='qr_*'``
    * - ``PNR_UNITS``
-     - ``out ctl ingest state_buf qr_column``
+     - ``out ctl ingest state_buf search_expand``
      - the units and sub-units that ``make pnr`` lays out
    * - ``PNR_CORES``
      - ``4``

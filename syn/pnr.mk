@@ -5,18 +5,19 @@ PNR_CONFIG := syn/pnr/config.mk
 PNR_REPORT := syn/pnr/report.py
 PNR_BUILD := $(BUILD)/pnr
 PNR_CORES ?= 4
-PNR_UNITS ?= out ctl ingest state_buf qr_column
+PNR_UNITS ?= out ctl ingest state_buf search_expand
 
-# Instances laid out: top, sources, utilization in percent and placement density
+# Instances laid out: top, sources, utilization in percent, height over width and placement density
 PNR_TOP_out := tdm_out_tb_top
 PNR_TOP_ctl := tdm_ctl_tb_top
 PNR_TOP_ingest := tdm_ingest_tb_top
 PNR_TOP_state_buf := tdm_state_buf_tb_top
-PNR_TOP_qr_column := tdm_qr_column
-PNR_FILES_qr_column := $(BASE_FILES) $(COMMON_FILES) rtl/qr/tdm_qr_column.sv
-PNR_GROUP_qr_column := qr_column:tdm_qr_column:
+PNR_TOP_search_expand := tdm_search_expand
+PNR_FILES_search_expand := $(BASE_FILES) $(COMMON_FILES) rtl/search/tdm_search_pkg.sv rtl/search/tdm_search_expand.sv
+PNR_GROUP_search_expand := search_expand:tdm_search_expand:
 PNR_UTILIZATION_ingest := 30
-PNR_UTILIZATION_state_buf := 30
+PNR_UTILIZATION_state_buf := 20
+PNR_ASPECT_state_buf := 2.5
 
 pnr_files = $(or $(PNR_FILES_$(1)),$(call shipped_files,tdm_$(1)))
 pnr_group = $(or $(PNR_GROUP_$(1)),$(1):tdm_$(1):)
@@ -43,7 +44,7 @@ define pnr_rule
 pnr-$(1):
 	@nice $(PNR) --unit $(1) --top $(PNR_TOP_$(1)) --out $(PNR_BUILD)/$(1) --config $(PNR_CONFIG) \
 	  --sdc $(SYNTH_SDC) --cores $(PNR_CORES) --utilization $(or $(PNR_UTILIZATION_$(1)),40) \
-	  --density $(or $(PNR_DENSITY_$(1)),0.6) --define $(MACRO_DEFINE) --models $(MACRO_MODELS) \
+	  --aspect $(or $(PNR_ASPECT_$(1)),1) --density $(or $(PNR_DENSITY_$(1)),0.6) --define $(MACRO_DEFINE) --models $(MACRO_MODELS) \
 	  --group '$(call pnr_group,$(1))' -- $(call pnr_files,$(1))
 endef
 $(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rule,$(unit))))
