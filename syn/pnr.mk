@@ -22,30 +22,33 @@ PNR_ASPECT_state_buf := 2.5
 pnr_files = $(or $(PNR_FILES_$(1)),$(call shipped_files,tdm_$(1)))
 pnr_group = $(or $(PNR_GROUP_$(1)),$(1):tdm_$(1):)
 
+# Layout of one unit, and the report of every unit
+pnr_command = nice $(PNR) --unit $(1) --top $(PNR_TOP_$(1)) --out $(PNR_BUILD)/$(1) --config $(PNR_CONFIG) \
+  --sdc $(SYNTH_SDC) --cores $(PNR_CORES) --utilization $(or $(PNR_UTILIZATION_$(1)),40) \
+  --aspect $(or $(PNR_ASPECT_$(1)),1) --density $(or $(PNR_DENSITY_$(1)),0.6) \
+  --define $(MACRO_DEFINE) --models $(MACRO_MODELS) --group '$(call pnr_group,$(1))' -- $(call pnr_files,$(1))
+pnr_report_command = mkdir -p $(PNR_BUILD) && python3 $(PNR_REPORT) $(addprefix $(PNR_BUILD)/,$(PNR_UNITS)) \
+  > $(PNR_BUILD)/summary.txt
+
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
 
 pnr:
 	@echo "layout: $(PNR_UNITS)"
 	@status=0; \
-	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
-	done; \
-	$(MAKE) --no-print-directory pnr-report || status=1; \
+	$(foreach unit,$(PNR_UNITS),$(call pnr_command,$(unit)) || status=1;) \
+	$(pnr_report_command) || status=1; \
+	cat $(PNR_BUILD)/summary.txt; \
 	exit $$status
 
 pnr-report:
-	@mkdir -p $(PNR_BUILD); \
-	status=0; \
-	python3 $(PNR_REPORT) $(addprefix $(PNR_BUILD)/,$(PNR_UNITS)) > $(PNR_BUILD)/summary.txt || status=1; \
+	@status=0; \
+	$(pnr_report_command) || status=1; \
 	cat $(PNR_BUILD)/summary.txt; \
 	exit $$status
 
 define pnr_rule
 pnr-$(1):
-	@nice $(PNR) --unit $(1) --top $(PNR_TOP_$(1)) --out $(PNR_BUILD)/$(1) --config $(PNR_CONFIG) \
-	  --sdc $(SYNTH_SDC) --cores $(PNR_CORES) --utilization $(or $(PNR_UTILIZATION_$(1)),40) \
-	  --aspect $(or $(PNR_ASPECT_$(1)),1) --density $(or $(PNR_DENSITY_$(1)),0.6) --define $(MACRO_DEFINE) --models $(MACRO_MODELS) \
-	  --group '$(call pnr_group,$(1))' -- $(call pnr_files,$(1))
+	@$(call pnr_command,$(1))
 endef
 $(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rule,$(unit))))
 
@@ -55,19 +58,19 @@ PNR_GATE_UNITS ?= out ctl
 PNR_GATE_PATH_out := dv/unit/out:dv/unit/ctl
 PNR_GATE_PATH_ctl := dv/unit/ctl
 
+pnr_gate_command = nice $(PNR_GATE) --top $(PNR_TOP_$(1)) --netlist $(PNR_BUILD)/$(1)/syn/$(PNR_TOP_$(1)).v \
+  --out $(PNR_BUILD)/$(1)/gate --module test_$(1) --pythonpath $(PNR_GATE_PATH_$(1)) \
+  --reset-tb dv/unit/$(1)/tdm_$(1)_gate_reset_tb.sv -- rtl/pkg/tdm_pkg.sv
+
 .PHONY: pnr-gate $(addprefix pnr-gate-,$(PNR_GATE_UNITS))
 
 pnr-gate:
 	@status=0; \
-	for unit in $(PNR_GATE_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-gate-$$unit || status=1; \
-	done; \
+	$(foreach unit,$(PNR_GATE_UNITS),$(call pnr_gate_command,$(unit)) || status=1;) \
 	exit $$status
 
 define pnr_gate_rule
 pnr-gate-$(1):
-	@nice $(PNR_GATE) --top $(PNR_TOP_$(1)) --netlist $(PNR_BUILD)/$(1)/syn/$(PNR_TOP_$(1)).v \
-	  --out $(PNR_BUILD)/$(1)/gate --module test_$(1) --pythonpath $(PNR_GATE_PATH_$(1)) \
-	  --reset-tb dv/unit/$(1)/tdm_$(1)_gate_reset_tb.sv -- rtl/pkg/tdm_pkg.sv
+	@$(call pnr_gate_command,$(1))
 endef
 $(foreach unit,$(PNR_GATE_UNITS),$(eval $(call pnr_gate_rule,$(unit))))
