@@ -10,7 +10,9 @@ or send a range of PRBs erased.
 
 The channel side starts the oldest queued job when a start-of-job beat carries its tag. It pops
 the job from ``job_i`` and pushes it into a FIFO of 8 started jobs. The RE side takes its job from
-that FIFO at its own start-of-job beat, so the two streams can be in different jobs.
+that FIFO at its own start-of-job beat, so the two streams can be in different jobs. The head of the
+FIFO is held in a register of its own, updated on every push and pop, so that the framing decisions
+of the RE side read no entry by pointer.
 
 Buffer organisation
 -------------------
@@ -31,7 +33,7 @@ Buffer organisation
      - one ``fakeram7_256x256`` (192 of 256 words used)
      - 8 bits per RE, one per antenna sample pair (I and Q), 1,536 bits in flops
    * - started jobs
-     - 8 job records
+     - 8 job records, and a copy of the oldest in its own register
      - flops
      - none
    * - release queue
