@@ -1,0 +1,236 @@
+Layout
+------
+
+The design is laid out unit by unit on ASAP7 through the stock OpenROAD flow scripts, because at 2.8
+million cells it is far past the 40,000 cells up to which a block is laid out whole. ``tdm_ctl``,
+``tdm_ingest``, ``tdm_out`` and ``tdm_state_buf`` are laid out whole. The large units are represented by
+sub-units of under 40,000 cells. Every layout uses the same settings (``syn/pnr/config.mk``) and the same
+constraints as synthesis (``syn/tdm_top.sdc``), and must reach the goals below at 600 MHz.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Goal
+     - Limit
+   * - worst setup and hold slack at the slow (WC) and fast (BC) corners
+     - 0 ps or more
+   * - routing violations left by the detailed router
+     - 0
+   * - signal nets without a wire
+     - 0
+   * - equivalence of the routed netlist with the RTL
+     - proved (the check exits with 0)
+
+Running the layout
+~~~~~~~~~~~~~~~~~~
+
+You need the OpenROAD flow scripts with the ASAP7 platform in ``FLOW_HOME``. Lay out every unit of the
+list, one at a time, and print the figures with:
+
+.. code-block:: sh
+
+   make pnr
+
+``make pnr-<unit>`` lays out one unit, and ``make pnr-report`` prints the figures of the layouts that are
+already in ``build/pnr/``. ``PNR_UNITS`` selects the units (``out ctl ingest state_buf search_expand`` by
+default) and ``PNR_CORES`` the cores of the flow (4 by default). A layout of a unit does the following:
+
+#. It synthesizes the unit as ``make synth`` does, and also keeps the synthesis stages that guide the
+   equivalence check.
+#. It writes the reference of the equivalence check from the RTL, with every fakeram macro as a black box.
+#. It runs the flow from the synthesized netlist to the final layout, with the fakeram macros that the
+   netlist instantiates.
+#. It proves the routed netlist equal to the RTL. Any exit of the check but 0 fails the layout, so an
+   undecided proof is a failure.
+
+``syn/pnr/report.py`` then reads the reports of each unit and prints its cells, area, utilization, worst
+setup and hold slack at both corners, routing violations, unrouted nets, the equivalence result and the
+run time. The target fails when a report or a figure is missing, when a line cannot be read, and when a
+unit misses a goal. The summary is also written to ``build/pnr/summary.txt``. Nothing that the flow
+writes is committed.
+
+Instances laid out
+~~~~~~~~~~~~~~~~~~
+
+A unit is laid out through its testbench top, which turns its interface ports into flat ports. A
+sub-unit with flat ports of its own is laid out as it is. Each instance is listed in ``syn/pnr.mk`` with
+its top, its sources and, where the default does not fit, its utilization, so a new instance is added
+there with a few lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Name
+     - Top
+     - Why this instance
+   * - ``out``
+     - ``tdm_out_tb_top``
+     - the whole unit
+   * - ``ctl``
+     - ``tdm_ctl_tb_top``
+     - the whole unit
+   * - ``ingest``
+     - ``tdm_ingest_tb_top``
+     - the whole unit, with its channel and RE buffer macros
+   * - ``state_buf``
+     - ``tdm_state_buf_tb_top``
+     - the whole unit, with its state macros
+   * - ``search_expand``
+     - ``tdm_search_expand``
+     - the Schnorr-Euchner expansion of one search stage, at its default parameters (``M_MAX`` of 8)
+
+The column pipeline of ``tdm_qr`` (``tdm_qr_column``) was tried first, but it is several times the limit,
+and its 16 rows are fixed by the antenna and layer counts. ``tdm_llr_soft`` at two lanes is past the
+limit too. Parts of ``tdm_lll`` have not been tried.
+
+Settings
+~~~~~~~~
+
+``syn/pnr/config.mk`` holds the settings of every layout in the variables of the flow scripts. The
+values that differ from the platform's defaults are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 20 45
+
+   * - Variable
+     - Value
+     - Reason
+   * - ``CORNERS``, ``CORNER``
+     - ``WC BC``, ``WC``
+     - timing at the slow and fast corners, optimized at the slow one
+   * - ``CORE_UTILIZATION``
+     - 40 %, 30 % for ``ingest``, 20 % for ``state_buf``
+     - room for the buffers and the macro halos
+   * - ``CORE_ASPECT_RATIO``
+     - 1, 2.5 for ``state_buf``
+     - the state macro (``fakeram7_2048x39``) is 167 um tall and 20 um wide
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - the platform's views of each macro in the netlist
+     - the macros are found in the synthesized netlist
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``
+     - the fakeram macros have no layout in the platform
+   * - ``PRE_CTS_TCL``
+     - ``syn/pnr/reset_timing.tcl``
+     - times the reset once placement has buffered it
+   * - ``POST_FINAL_REPORT_TCL``
+     - ``syn/pnr/figures.tcl``
+     - writes the figures that the report reads
+
+The macros are placed with the platform's halo (``MACRO_PLACE_HALO``, 10 um on each side). Before placement, only the data
+ports are timed, as in synthesis. From clock tree synthesis on, the reset ``rst_n`` gets the input delays
+of the data inputs (333 ps maximum, 33 ps minimum).
+
+Gate-level runs
+~~~~~~~~~~~~~~~
+
+``make pnr-gate`` runs the synthesized netlists of ``tdm_out`` and ``tdm_ctl``, which ``make pnr`` leaves
+in ``build/pnr/<unit>/syn/``, in the simulator with the platform's cell models and without timing. The
+netlist of the whole design is far too large to simulate, and these two units are the ones whose unit
+tests need no macro models. For each unit it runs two checks:
+
+#. The unit test (``test_out`` or ``test_ctl``) on the netlist, with every expected value from the model
+   or the register rules as in the RTL run.
+#. A reset from unknown values (``dv/unit/<unit>/tdm_<unit>_gate_reset_tb.sv``). Every register starts
+   unknown, the reset is held for 8 cycles, and on each of the 16 cycles after it every control output
+   must be known: the valid, ready and last outputs of the streams, ``irq``, the AXI4-Lite valid, ready and
+   response outputs, and the abort, inject, ended and queue outputs of ``tdm_ctl``.
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make pnr`` at commit ``04041b2``, with 4 cores for each layout on a
+shared machine. Cells and area leave out fill and tap cells and include the macros. Slack is in ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 9 7 8 8 8 8 5 8 9 8
+
+   * - Instance
+     - Cells
+     - Area (um2)
+     - Util. (%)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Time (s)
+   * - ``out``
+     - 9,880
+     - 1,352.6
+     - 49.7
+     - 194.6
+     - 37.6
+     - 811.4
+     - 16.5
+     - 0
+     - 0
+     - proved
+     - 186
+   * - ``ctl``
+     - 27,164
+     - 3,647.5
+     - 44.0
+     - 272.3
+     - 58.8
+     - 716.5
+     - 21.9
+     - 0
+     - 0
+     - proved
+     - 438
+   * - ``ingest``
+     - 35,239
+     - 9,024.9
+     - 32.3
+     - 103.4
+     - 62.5
+     - 571.7
+     - 19.2
+     - 0
+     - 0
+     - proved
+     - 636
+   * - ``state_buf``
+     - 652
+     - 3,455.8
+     - 20.2
+     - 724.4
+     - 82.4
+     - 872.9
+     - 28.5
+     - 0
+     - 0
+     - proved
+     - 248
+   * - ``search_expand``
+     - 22,179
+     - 2,985.0
+     - 46.0
+     - 125.2
+     - 47.7
+     - 915.1
+     - 16.4
+     - 0
+     - 0
+     - proved
+     - 349
+
+Every instance meets every goal. The time covers synthesis, the flow and the equivalence check.
+The equivalence check compares the routed netlist with free registers, because the flow keeps every
+register but adds and resizes buffers, and it does not judge clock-domain crossings, of which the design
+has none.
+
+``make pnr-gate`` passed on both netlists at the same commit: all 8 cases of ``test_out`` and all 11 of
+``test_ctl``, and no control output unknown after reset. Before the reset of ``m_axis_llr_tlast`` was
+added, the reset check found that output unknown after reset.
+
+The large units are not laid out whole, and the figures of the sub-unit say nothing about the other
+parts of its unit. These figures must be measured again once the designs of ``tdm_qr``, ``tdm_lll``,
+``tdm_search`` and ``tdm_llr`` settle, with further sub-units added to ``PNR_UNITS``.
