@@ -24,7 +24,11 @@ module tdm_ingest_buffers_checker
     input logic                               issue_read,
     input logic                               read_ptr_step,
     input logic                               q_push,
-    input logic [$clog2(RELEASE_DEPTH+1)-1:0] q_count
+    input logic [$clog2(RELEASE_DEPTH+1)-1:0] q_count,
+
+    input logic     jobs_head_valid,
+    input tdm_job_t jobs_head,
+    input tdm_job_t jobs_entry
 );
 
   localparam int unsigned READ_WAIT_MAX = CH_BEATS;
@@ -86,6 +90,11 @@ module tdm_ingest_buffers_checker
   ))'(RELEASE_DEPTH))
   else $error("release queue overflow");
 
+  // Started-job head register
+  a_jobs_head :
+  assert property (@(posedge clk) disable iff (!rst_n) jobs_head_valid |-> jobs_head == jobs_entry)
+  else $error("started-job head differs from the entry at the read pointer");
+
 endmodule
 
 bind tdm_ingest tdm_ingest_buffers_checker u_buffers_checker (
@@ -107,5 +116,8 @@ bind tdm_ingest tdm_ingest_buffers_checker u_buffers_checker (
     .issue_read(u_rebuf.issue_read),
     .read_ptr_step(u_rebuf.read_ptr_step),
     .q_push(u_rebuf.q_push),
-    .q_count(u_rebuf.q_count)
+    .q_count(u_rebuf.q_count),
+    .jobs_head_valid(u_jobs.head_valid),
+    .jobs_head(u_jobs.head_job),
+    .jobs_entry(u_jobs.entries[u_jobs.read_ptr])
 );
