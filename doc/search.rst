@@ -219,13 +219,43 @@ LLR unit
 of the tdm_llr section of the numerics document. The bank rules above apply. A token that
 meets a bank loaded as erased leaves erased, with ``prb_flags.erased`` set.
 
-Each RE takes 4 cycles, two candidates a cycle. Candidate metrics pass a 12-stage pipeline
-(``T v``, clipping and bits, ``R u``, the error vector, squares in their own stage, and an
-adder tree). The list of 8 is then sorted by ``{d, n}`` in a 6-layer network with one
-compare and select per layer, and every bit takes its counter-hypothesis from the first
-candidate in sorted order whose bit differs. The gain multiply runs 16 bits a cycle, split
-into two 20 by 23 products in their own stage, followed by the rounding, the clip and the
-sign. The whole unit stalls as one pipeline when ``llr_o`` is not ready.
+Each RE takes 4 cycles, two candidates a cycle. Candidate metrics pass a 15-stage pipeline:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stages
+     - work
+   * - 1
+     - the two candidates of the phase are selected, layers above ``L`` are zeroed, and each
+       lane takes its own copy of ``T`` from the bank
+   * - 2 to 4
+     - the four real products of every ``T`` entry, their complex sums, and ``u = T v``
+   * - 5
+     - clipping, clip count and bits
+   * - 6 and 7
+     - the products of ``R`` and ``u`` and their sums, with the symbol energy and the
+       regularization constant of the bank placed in registers
+   * - 8
+     - the error vector with its saturation, and the regularization term
+   * - 9 and 10
+     - the squares of the error, as three 10-bit partial products and then their sum
+   * - 11 to 15
+     - energy per component, removal of the regularization, and an adder tree
+
+The list of 8 is then sorted by ``{d, n}`` in a 6-layer network with one compare and select
+per layer, and every bit takes its counter-hypothesis from the first candidate in sorted
+order whose bit differs. The gain lanes handle 16 bits a cycle. A pick stage selects the 16
+counter-hypothesis metrics of the phase, the next stage subtracts the best metric, and the
+distance then meets the gain mantissa as two 20 by 23 partial products in their own stage.
+Every lane has its own copy of the mantissa register. The carry-save sum of the partial
+products, the full product, the rounding, and the clip and sign follow, one stage each. The
+whole unit stalls as one pipeline when ``llr_o`` is not ready.
+
+An RE stays in ``tdm_llr`` for 40 cycles when the output is ready, while the tag ring holds
+16 REs and the ``y0`` ring holds 4. The ``y0`` word is read in stage 8, at most 11 cycles after
+the RE was taken, and its entry is written again no earlier than 16 cycles after that. The
+bound checker counts the REs inside and fails when a seventeenth would be taken.
 
 The output word holds the LLR bytes in output order, byte ``n`` in ``llr[n]``, so
 ``tdm_out`` copies them without reordering. Flags are those of the token, with ``erased``
@@ -246,10 +276,11 @@ Checkers
    * - ``tdm_llr_checker``
      - output handshake, a token uses only a valid bank that is not closing and whose tag
        is the token's ``{seq, prb}``, no write or ``set_valid`` into a valid bank, every
-       release hits a valid bank, erased words carry no LLR and no clips
+       release hits a valid bank, at most 16 REs inside, erased words carry no LLR and no
+       clips
    * - ``tdm_llr_sign_checker``
      - every LLR byte has the sign of the best candidate's bit and a magnitude from 1 to the
-       clip
+       clip, or is zero when the clip is zero
    * - ``tdm_search_fe_checker``
      - output handshakes, token and ``y0`` word leave together, a token with state only
        with its context loaded and tagged with its ``{seq, prb}``, markers without state,

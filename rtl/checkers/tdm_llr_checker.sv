@@ -23,8 +23,12 @@ module tdm_llr_checker
   input logic [$bits(tdm_llr_t)-1:0] out_data
 );
 
+  localparam int unsigned RING = 16;
+  localparam int unsigned COUNT_W = $clog2(RING) + 2;
+
   tdm_llr_t result;
   logic unused_fields;
+  logic [COUNT_W-1:0] occupancy;
 
   assign result = tdm_llr_t'(out_data);
   assign unused_fields = ^{result.job, result.prb, result.re_idx, result.prb_flags, result.flags};
@@ -67,6 +71,19 @@ module tdm_llr_checker
   a_one_issue : assert property (@(posedge clk) disable iff (!rst_n)
     take_re |-> issue_free)
   else $error("RE taken while the issue stage is busy");
+
+  // Count the REs inside, so that the tag ring is never overwritten under a live RE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      occupancy <= '0;
+    end else begin
+      occupancy <= occupancy + COUNT_W'(take_re) - COUNT_W'(out_valid && out_ready);
+    end
+  end
+
+  a_ring_depth : assert property (@(posedge clk) disable iff (!rst_n)
+    take_re |-> occupancy < COUNT_W'(RING))
+  else $error("RE taken with %0d REs inside, more than the tag ring holds", occupancy);
 
   // Erased words carry no LLR and no clip count
   a_erased_zero : assert property (@(posedge clk) disable iff (!rst_n)

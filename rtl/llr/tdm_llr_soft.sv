@@ -247,16 +247,19 @@ module tdm_llr_soft
 
   assign gain_tag = held_tag;
 
-  // Gain lanes, sixteen bits a cycle
-  logic [LANE_STAGES:1] lane_valid;
-  logic [LANE_STAGES:1][PHASE_BITS-1:0] lane_phase;
-  logic [LANE_STAGES:1][TAG_BITS-1:0] lane_tag;
-  logic [LANE_STAGES:1][CLIP_CNT_W-1:0] lane_clips;
-  logic [LANE_STAGES-2:1][GAIN_SHIFT_W-1:0] lane_shift;
-  logic [1:1][GAIN_MANT_W-1:0] lane_mant;
-  logic [LANE_STAGES-1:1][GAIN_GROUP_BITS-1:0] lane_missing;
-  logic [LANE_STAGES-1:1][GAIN_GROUP_BITS-1:0] lane_beta;
+  // Gain lanes, sixteen bits a cycle. Stage 0 picks the group of the phase.
+  logic [LANE_STAGES:0] lane_valid;
+  logic [LANE_STAGES:0][PHASE_BITS-1:0] lane_phase;
+  logic [LANE_STAGES:0][TAG_BITS-1:0] lane_tag;
+  logic [LANE_STAGES:0][CLIP_CNT_W-1:0] lane_clips;
+  logic [LANE_STAGES-2:0][GAIN_SHIFT_W-1:0] lane_shift;
+  logic [LANE_STAGES-1:0][GAIN_GROUP_BITS-1:0] lane_missing;
+  logic [LANE_STAGES-1:0][GAIN_GROUP_BITS-1:0] lane_beta;
+  logic [GAIN_MANT_W-1:0] mant_0;
+  logic [GAIN_LANES-1:0][GAIN_MANT_W-1:0] mant_1;
 
+  d_t [GAIN_LANES-1:0] other_0;
+  d_t best_0;
   logic [GAIN_LANES-1:0][D_W-1:0] diff_1;
   logic [GAIN_LANES-1:0][PROD_W-1:0] high_2;
   logic [GAIN_LANES-1:0][PROD_W-1:0] low_2;
@@ -270,19 +273,32 @@ module tdm_llr_soft
     if (!rst_n) begin
       lane_valid <= '0;
     end else if (advance) begin
-      lane_valid <= {lane_valid[LANE_STAGES-1:1], held_active};
+      lane_valid <= {lane_valid[LANE_STAGES-1:0], held_active};
     end
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      lane_phase <= {lane_phase[LANE_STAGES-1:1], held_phase};
-      lane_tag <= {lane_tag[LANE_STAGES-1:1], held_tag};
-      lane_clips <= {lane_clips[LANE_STAGES-1:1], held_clips};
-      lane_shift <= {lane_shift[LANE_STAGES-3:1], gain.shift};
-      lane_mant[1] <= gain.mant;
-      lane_missing <= {lane_missing[LANE_STAGES-2:1], held_missing[GAIN_LANES*held_phase+:GAIN_LANES]};
-      lane_beta <= {lane_beta[LANE_STAGES-2:1], held_beta[GAIN_LANES*held_phase+:GAIN_LANES]};
+      lane_phase <= {lane_phase[LANE_STAGES-1:0], held_phase};
+      lane_tag <= {lane_tag[LANE_STAGES-1:0], held_tag};
+      lane_clips <= {lane_clips[LANE_STAGES-1:0], held_clips};
+      lane_shift <= {lane_shift[LANE_STAGES-3:0], gain.shift};
+      lane_missing <= {lane_missing[LANE_STAGES-2:0], held_missing[GAIN_LANES*held_phase+:GAIN_LANES]};
+      lane_beta <= {lane_beta[LANE_STAGES-2:0], held_beta[GAIN_LANES*held_phase+:GAIN_LANES]};
+      mant_0 <= gain.mant;
+      best_0 <= held_best;
+      for (int lane = 0; lane < GAIN_LANES; lane++) begin
+        other_0[lane] <= held_other[GAIN_LANES*held_phase+lane];
+      end
+    end
+  end
+
+  // Give every gain lane its own copy of the mantissa to keep the fanout off the products
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      for (int lane = 0; lane < GAIN_LANES; lane++) begin
+        mant_1[lane] <= mant_0;
+      end
     end
   end
 
@@ -291,15 +307,15 @@ module tdm_llr_soft
     // Stage 1: distance to the counter-hypothesis
     always_ff @(posedge clk) begin
       if (advance) begin
-        diff_1[lane] <= D_W'(held_other[GAIN_LANES*held_phase+lane] - held_best);
+        diff_1[lane] <= D_W'(other_0[lane] - best_0);
       end
     end
 
     // Stage 2: two partial products
     always_ff @(posedge clk) begin
       if (advance) begin
-        high_2[lane] <= PROD_W'(diff_1[lane][D_W-1:HALF_W]) * PROD_W'(lane_mant[1]);
-        low_2[lane] <= PROD_W'(diff_1[lane][HALF_W-1:0]) * PROD_W'(lane_mant[1]);
+        high_2[lane] <= PROD_W'(diff_1[lane][D_W-1:HALF_W]) * PROD_W'(mant_1[lane]);
+        low_2[lane] <= PROD_W'(diff_1[lane][HALF_W-1:0]) * PROD_W'(mant_1[lane]);
       end
     end
 
