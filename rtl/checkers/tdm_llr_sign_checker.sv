@@ -44,7 +44,8 @@ module tdm_llr_sign_checker
     end
   end
 
-  // Every LLR byte has the sign of the best candidate's bit and a magnitude in range
+  // Every LLR byte has the sign of the best candidate's bit and a magnitude in range. A clip of
+  // zero leaves every byte zero, so the sign is not checked then.
   always_comb begin
     logic signed [LLR_W-1:0] value;
     sign_ok = 1'b1;
@@ -54,7 +55,7 @@ module tdm_llr_sign_checker
       for (int index = 0; index < 8; index++) begin
         if (index < int'(bits_ring[out_tag][j])) begin
           value = out_llr[int'(offset_ring[out_tag][j])+index];
-          if ((value < 0) != best_ring[out_tag][8*j+index]) begin
+          if (llr_clip != '0 && (value < 0) != best_ring[out_tag][8*j+index]) begin
             sign_ok = 1'b0;
           end
           if ((value == 0 && llr_clip != '0) || (value < 0 ? -value : value) > LLR_W'(llr_clip)) begin

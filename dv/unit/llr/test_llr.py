@@ -1,6 +1,7 @@
 """tdm_llr against the bit-true model's LLR function."""
 
 import random
+from dataclasses import replace
 
 import cocotb
 import numpy as np
@@ -505,3 +506,191 @@ async def test_py3gpp_mapping(dut):
         assert signs == bits, f"RE {index}: LLR signs {signs} do not give the bits {bits}"
         assert all(value != 0 for value in got["llr"][:len(bits)])
     dut._log.info("py3gpp bits recovered from %d REs", len(sent_bits))
+
+
+def synthetic_prb(job, prb_index, state, res, clip):
+    """A PRB whose bank holds the given state, with one token per (y0, list) pair."""
+    words = tw.state_words(state, job, prb=prb_index)
+    prb = Prb(tw.llr_words(words), tag=(job.seq << 9) | prb_index)
+    prb_flags = {"erased": 0, "rank_def": 0, "capped": 0, "recomputed": 0}
+    for re_idx, (y0, symbols) in enumerate(res):
+        token_flags = flags(first_of_prb=int(re_idx == 0), last_of_prb=int(re_idx == len(res) - 1))
+        out = bt.llr(state, y0, [(0, sym) for sym in symbols], job, clip)
+        token = tw.token_word(job, prb_index, re_idx, token_flags, count=len(symbols), symbols=symbols)
+        prb.items.append(Item(token, tw.y0_word(y0),
+                              expected_of(job, prb_index, re_idx, token_flags, prb_flags,
+                                          out.llr, out.clip_count)))
+    return prb
+
+
+def base_state(rng, job):
+    state, _, _ = channel_state(rng, job, 20.0)
+    return replace(state, perm=list(range(8)), rank_def=0, capped=0, overflow=0, recomputed=0)
+
+
+def identity_t():
+    T = np.zeros((8, 8, 2), dtype=np.int64)
+    for j in range(8):
+        T[j, j, 0] = 1
+    return T
+
+
+def random_list(rng, count, choices):
+    """A list of candidates, each part of each layer drawn from choices."""
+    return [[rng.choice(choices) for _ in range(NUM_LEVELS_TB)] for _ in range(count)]
+
+
+NUM_LEVELS_TB = 16
+E_MAX = (1 << 19) - 1
+E_MIN = -(1 << 19)
+
+
+def error_parts(state, y0, symbols, layers):
+    """Exact error parts y0 - R T v before the 20-bit saturation, for the stimulus log."""
+    R = state.R[:layers, :layers, 0] + 1j * state.R[:layers, :layers, 1]
+    T = state.T[:layers, :layers, 0] + 1j * state.T[:layers, :layers, 1]
+    parts = []
+    for sym in symbols:
+        v = np.array([sym[2 * k] + 1j * sym[2 * k + 1] for k in range(layers)])
+        e = (y0[:layers, 0] + 1j * y0[:layers, 1]) - np.triu(R) @ (T @ v)
+        parts += list(e.real.astype(np.int64)) + list(e.imag.astype(np.int64))
+    return parts
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_full_scale_metrics(dut):
+    """Full-scale R, y0 and symbols drive the error past 20 bits both ways and d to its top."""
+    bench = Bench(dut, seed=18, in_stall=0.1, out_stall=0.2)
+    await bench.start()
+    rng = random.Random(808)
+    prbs = []
+    high = low = 0
+    for index, gain in enumerate([((1 << 23) - 1, 19), ((1 << 23) - 1, 33), (1, 19)]):
+        job = random_job(rng, layers=8, mods=(3,) * 8, m=8)
+        state = base_state(rng, job)
+        R = np.zeros((8, 8, 2), dtype=np.int64)
+        for j in range(8):
+            for k in range(j, 8):
+                R[j, k] = [rng.choice([(1 << 17) - 1, -(1 << 17), rng.randint(-(1 << 17), (1 << 17) - 1)])
+                           for _ in range(2)]
+        state = replace(state, R=R, T=identity_t(), reg=[0xFFFF] * 8, gain=gain)
+        res = []
+        for _ in range(6):
+            y0 = np.array([[rng.choice([(1 << 17) - 1, -(1 << 17), 0]) for _ in range(2)]
+                           for _ in range(8)], dtype=np.int64)
+            symbols = random_list(rng, 6, [-8, 7]) + random_list(rng, 2, [-1, 0])
+            parts = error_parts(state, y0, symbols, 8)
+            high += sum(part > E_MAX for part in parts)
+            low += sum(part < E_MIN for part in parts)
+            res.append((y0, symbols))
+        prbs.append(synthetic_prb(job, index, state, res, 127))
+        dut._log.info("PRB %d: full-scale R and y0, gain mant %d shift %d", index, *gain)
+    dut._log.info("error parts past 20 bits: %d high, %d low", high, low)
+    assert high and low, "the stimulus does not saturate the error both ways"
+    set_bank_bits(prbs)
+    await bench.run(prbs)
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_gain_extremes(dut):
+    """The largest mantissa at the smallest and largest shift of tdm_qr, and a shift of 0."""
+    bench = Bench(dut, seed=19, in_stall=0.1, out_stall=0.1)
+    await bench.start()
+    rng = random.Random(909)
+    prbs = []
+    gains = [((1 << 23) - 1, 19), ((1 << 23) - 1, 33), (1 << 13, 33), (3, 0), (1000, 0), (0, 0)]
+    for index, gain in enumerate(gains):
+        layers = rng.randint(2, 8)
+        job = random_job(rng, layers=layers, m=8)
+        state = base_state(rng, job)
+        if gain[1] == 0:
+            # Tiny metrics, so that the distances stay near the rounding and saturation points
+            R = np.zeros((8, 8, 2), dtype=np.int64)
+            for j in range(8):
+                R[j, j, 0] = 1
+            state = replace(state, R=R, T=identity_t(), reg=[0] * 8)
+        state = replace(state, gain=gain)
+        res = []
+        for _ in range(5):
+            half = [job.pam(layer) // 2 for layer in range(layers)]
+            symbols = []
+            for _ in range(rng.randint(2, 8)):
+                sym = [0] * 16
+                for j in range(layers):
+                    sym[2 * j] = rng.randint(-half[j], half[j] - 1)
+                    sym[2 * j + 1] = rng.randint(-half[j], half[j] - 1)
+                symbols.append(sym)
+            y0 = np.zeros((8, 2), dtype=np.int64)
+            if gain[1] != 0:
+                y0[:layers] = [[rng.randint(-4000, 4000) for _ in range(2)] for _ in range(layers)]
+            res.append((y0, symbols))
+        prbs.append(synthetic_prb(job, index, state, res, 127))
+        dut._log.info("PRB %d: %d layers, gain mant %d shift %d", index, layers, *gain)
+    set_bank_bits(prbs)
+    await bench.run(prbs)
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_clipped_components(dut):
+    """Full-scale T and symbols clip every part of u on both sides, for every modulation."""
+    bench = Bench(dut, seed=20, in_stall=0.2, out_stall=0.1)
+    await bench.start()
+    rng = random.Random(1010)
+    prbs = []
+    largest = 0
+    for index, mod in enumerate([0, 1, 2, 3, 3]):
+        job = random_job(rng, layers=8, mods=(mod,) * 8, m=8)
+        state = base_state(rng, job)
+        T = np.array([[[rng.choice([127, -128, 1, 0]) for _ in range(2)] for _ in range(8)]
+                      for _ in range(8)], dtype=np.int64)
+        state = replace(state, T=T)
+        res = []
+        for _ in range(4):
+            y0 = np.array([[rng.randint(-2000, 2000) for _ in range(2)] for _ in range(8)],
+                          dtype=np.int64)
+            res.append((y0, random_list(rng, 8, [511, -512, 0, 1, -1])))
+        prb = synthetic_prb(job, index, state, res, 127)
+        largest = max([largest] + [item.expected["clip_count"] for item in prb.items])
+        prbs.append(prb)
+    dut._log.info("largest clip count of one RE: %d", largest)
+    assert largest == 128, "no RE clips every part of every candidate"
+    set_bank_bits(prbs)
+    await bench.run(prbs)
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_missing_counter_hypothesis(dut):
+    """Lists of duplicates, of one candidate, and of candidates apart in one bit only."""
+    bench = Bench(dut, seed=21)
+    await bench.start()
+    rng = random.Random(1111)
+    prbs = []
+    for index in range(3):
+        job = random_job(rng, layers=1 + 3 * index, m=8)
+        state = replace(base_state(rng, job), T=identity_t())
+        res = []
+        for count in (1, 2, 8):
+            y0 = np.array([[rng.randint(-3000, 3000) for _ in range(2)] for _ in range(8)],
+                          dtype=np.int64)
+            first = [rng.randint(-1, 0) if level < 2 * job.layers else 0 for level in range(16)]
+            res.append((y0, [list(first) for _ in range(count)]))
+            other = list(first)
+            other[0] = -1 - other[0]
+            res.append((y0, [list(first)] + [list(other)] * (count - 1)))
+        prbs.append(synthetic_prb(job, index, state, res, 127))
+    set_bank_bits(prbs)
+    await bench.run(prbs)
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_zero_clip(dut):
+    """An LLR clip of zero gives zero bytes, missing counter-hypotheses included."""
+    bench = Bench(dut, seed=22, clip=0)
+    await bench.start()
+    rng = random.Random(1212)
+    prbs = []
+    for index, overrides in enumerate([dict(m=1), dict(m=8), dict(llr_scale=0)]):
+        job = random_job(rng, **overrides)
+        prbs.append(build_prb(rng, job, index, 4, 0, spread=2))
+    set_bank_bits(prbs)
+    await bench.run(prbs)
