@@ -219,7 +219,8 @@ LLR unit
 of the tdm_llr section of the numerics document. The bank rules above apply. A token that
 meets a bank loaded as erased leaves erased, with ``prb_flags.erased`` set.
 
-Each RE takes 4 cycles, two candidates a cycle. Candidate metrics pass a 15-stage pipeline:
+Each RE takes 4 cycles, two candidates a cycle. Each candidate has its own 21-stage metric
+datapath (``tdm_llr_lane``):
 
 .. list-table::
    :header-rows: 1
@@ -227,35 +228,74 @@ Each RE takes 4 cycles, two candidates a cycle. Candidate metrics pass a 15-stag
    * - stages
      - work
    * - 1
-     - the two candidates of the phase are selected, layers above ``L`` are zeroed, and each
-       lane takes its own copy of ``T`` from the bank
-   * - 2 to 4
-     - the four real products of every ``T`` entry, their complex sums, and ``u = T v``
-   * - 5
-     - clipping, clip count and bits
-   * - 6 and 7
-     - the products of ``R`` and ``u`` and their sums, with the symbol energy and the
-       regularization constant of the bank placed in registers
-   * - 8
-     - the error vector with its saturation, and the regularization term
-   * - 9 and 10
-     - the squares of the error, as three 10-bit partial products and then their sum
-   * - 11 to 15
-     - energy per component, removal of the regularization, and an adder tree
+     - the symbols of the candidate and ``T`` are placed in registers, with a copy of every
+       symbol for each row of ``T``
+   * - 2 and 3
+     - the four real products of every ``T`` entry, then their complex sums
+   * - 4 to 6
+     - ``u = T v``, one pair of columns a stage
+   * - 7
+     - clipping and the clip count, with a copy of every clipped component for each row of
+       ``R`` and a copy of ``R`` from the bank
+   * - 8 and 9
+     - the four real products of every ``R`` entry with the bits alongside, then their complex
+       sums, the symbol energy and the regularization constant of the bank
+   * - 10 to 12
+     - ``R u``, one pair of columns a stage, and the regularization term as two partial
+       products and their sum
+   * - 13
+     - the error vector with its saturation
+   * - 14
+     - the squares of the error as partial products: the upper 10 bits squared, the upper
+       times the lower 10 bits, and the lower 10 bits squared and floored by 16
+   * - 15 to 18
+     - each kind of partial product and the regularization terms summed over the RE, pairs a
+       stage
+   * - 19 to 21
+     - every term below bit 16 of ``d`` summed, then the upper squares added to bits 16 and up
 
-The list of 8 is then sorted by ``{d, n}`` in a 6-layer network with one compare and select
-per layer, and every bit takes its counter-hypothesis from the first candidate in sorted
-order whose bit differs. The gain lanes handle 16 bits a cycle. A pick stage selects the 16
-counter-hypothesis metrics of the phase, the next stage subtracts the best metric, and the
-distance then meets the gain mantissa as two 20 by 23 partial products in their own stage.
-Every lane has its own copy of the mantissa register. The carry-save sum of the partial
-products, the full product, the rounding, and the clip and sign follow, one stage each. The
-whole unit stalls as one pipeline when ``llr_o`` is not ready.
+Every add in the metric has two inputs and at most 32 bits, because a wider or three-input add
+does not fit the clock. The copies of the operand registers keep the fan-out of each register
+to the products of one row. A copy is zeroed for a row at or above ``L`` and for a lane without
+a candidate, so that synthesis keeps every copy as its own register.
 
-An RE stays in ``tdm_llr`` for 40 cycles when the output is ready, while the tag ring holds
-16 REs and the ``y0`` ring holds 4. The ``y0`` word is read in stage 8, at most 11 cycles after
-the RE was taken, and its entry is written again no earlier than 16 cycles after that. The
-bound checker counts the REs inside and fails when a seventeenth would be taken.
+The list of 8 is then sorted by ``{d, n}`` in a 6-layer network with one compare and
+select per layer, and every bit takes its counter-hypothesis from the first candidate in
+sorted order whose bit differs.
+
+The gain lanes handle 16 bits a cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 0
+     - the 16 counter-hypothesis metrics of the phase and the gain are picked
+   * - 1
+     - the best metric is subtracted
+   * - 2
+     - four partial products, each 20-bit half of the distance by the lower 11 or the upper
+       12 bits of the mantissa
+   * - 3
+     - each half of the distance by the whole mantissa
+   * - 4 and 5
+     - the full product, as a low word with its carry and a high part, then the carry added
+   * - 6
+     - rounding, and a saturation past 255
+   * - 7
+     - the floor of one, the clip and the sign
+
+A lane whose bit has no counter-hypothesis takes a zero mantissa, for the same reason as the
+zeroed copies of the metric. A two-entry buffer holds the output words, and the pipeline
+advances while the buffer has a free entry or its last stage is empty, so ``llr_o.ready``
+drives no pipeline register. The whole unit stalls as one pipeline.
+
+An RE is taken 48 cycles before its word is valid on ``llr_o`` when the output is ready. The
+tag ring holds 16 REs and the ``y0`` ring holds 8. The ``y0`` word is read for stage 13 at
+most 16 cycles after the RE was taken, and its entry is written again no earlier than 32 cycles
+after that. The bound checker counts the REs inside, the output buffer included, and fails
+when a seventeenth would be taken.
 
 The output word holds the LLR bytes in output order, byte ``n`` in ``llr[n]``, so
 ``tdm_out`` copies them without reordering. Flags are those of the token, with ``erased``

@@ -111,7 +111,7 @@ bind tdm_llr tdm_llr_checker u_llr_checker (
   .wr_bank(load.wr_bank),
   .set_valid(load.set_valid),
   .release_valid(release_valid),
-  .release_bank(meta_out.bank),
+  .release_bank(out_entry.bank),
   .out_valid(llr_o.valid),
   .out_ready(llr_o.ready),
   .out_data(llr_o.data)

@@ -17,7 +17,8 @@ module tdm_llr
   localparam int unsigned PHASE_BITS = $clog2(PHASES);
   localparam int unsigned TAG_BITS = 4;
   localparam int unsigned RING = 1 << TAG_BITS;
-  localparam int unsigned Y0_RING = 4;
+  localparam int unsigned Y0_RING = 8;
+  localparam int unsigned Y0_BITS = $clog2(Y0_RING);
   localparam int unsigned D_W = 40;
   localparam int unsigned SLOT_BITS = 8 * MAX_LAYERS;
 
@@ -32,9 +33,14 @@ module tdm_llr
     logic release_bank;
     logic bank;
     tdm_gain_t gain;
-    logic [MAX_LAYERS-1:0][5:0] layout_offset;
-    logic [MAX_LAYERS-1:0][3:0] layout_bits;
   } meta_t;
+
+  // Output word with what the bank release needs when it leaves
+  typedef struct packed {
+    tdm_llr_t word;
+    logic release_bank;
+    logic bank;
+  } out_entry_t;
 
   tdm_tok_t token;
   tdm_y0_t y0_word;
@@ -69,11 +75,17 @@ module tdm_llr
   logic [LAYER_W-1:0] issue_layers;
   logic [M_W-1:0] issue_count;
   logic [MAX_LAYERS-1:0][2:0] issue_half_bits;
+  tdm_mod_e [MAX_LAYERS-1:0] issue_mods;
+  logic [MAX_LAYERS-1:0][PERM_W-1:0] issue_perm;
   logic signed [MAX_M-1:0][NUM_LEVELS-1:0][SYM_W-1:0] issue_sym;
   logic [TAG_BITS-1:0] next_tag;
 
   meta_t meta_ring[RING];
   tdm_cval_t [MAX_LAYERS-1:0] y0_ring[Y0_RING];
+  logic [MAX_LAYERS-1:0][5:0] offset_ring[RING];
+  logic [MAX_LAYERS-1:0][3:0] bits_ring[RING];
+  logic [MAX_LAYERS-1:0][5:0] issue_offset;
+  logic [MAX_LAYERS-1:0][3:0] issue_bits;
   meta_t meta_new;
   meta_t meta_out;
   tdm_gain_t ring_gain;
@@ -102,11 +114,13 @@ module tdm_llr
   logic [CLIP_CNT_W-1:0] soft_clip_count;
   logic [8*MAX_LAYERS-1:0][LLR_W-1:0] soft_llr;
   logic soft_busy;
-  tdm_llr_t result;
+  out_entry_t result;
+  out_entry_t out_entry;
+  logic out_space;
 
   assign token = list_i.data;
   assign y0_word = y0_i.data;
-  assign advance = !soft_valid || llr_o.ready;
+  assign advance = !soft_valid || out_space;
 
   // Coefficient banks
   tdm_llr_bank u_bank (
@@ -120,7 +134,7 @@ module tdm_llr
     .set_erase    (load.set_erase),
     .clear        (ctl.abort),
     .release_valid(release_valid),
-    .release_bank (meta_out.bank),
+    .release_bank (out_entry.bank),
     .valid        (bank_valid),
     .erase        (bank_erase),
     .hdr          (bank_hdr),
@@ -163,20 +177,8 @@ module tdm_llr
     end
   end
 
-  // Output fields and layout of the new RE
+  // Output fields of the new RE
   always_comb begin
-    logic [MAX_LAYERS-1:0][3:0] layer_bits;
-    logic [MAX_LAYERS-1:0][5:0] layer_offset;
-    logic [5:0] offset;
-    logic [MAX_LAYERS-1:0][PERM_W-1:0] perm;
-    perm = bank_hdr[token.flags.bank].perm;
-    offset = '0;
-    for (int layer = 0; layer < MAX_LAYERS; layer++) begin
-      layer_bits[layer] = (layer < int'(token.job.layers))
-                        ? {mod_half_bits(token.job.mods[layer]), 1'b0} : '0;
-      layer_offset[layer] = offset;
-      offset = offset + 6'(layer_bits[layer]);
-    end
     meta_new.job = token.job;
     meta_new.prb = token.prb;
     meta_new.re_idx = token.re_idx;
@@ -192,17 +194,13 @@ module tdm_llr
     meta_new.release_bank = needs_bank && token.flags.last_of_prb;
     meta_new.bank = token.flags.bank;
     meta_new.gain = bank_hdr[token.flags.bank].gain;
-    for (int j = 0; j < MAX_LAYERS; j++) begin
-      meta_new.layout_offset[j] = layer_offset[perm[j]];
-      meta_new.layout_bits[j] = (j < int'(token.job.layers)) ? layer_bits[perm[j]] : '0;
-    end
   end
 
   // Side rings, indexed by the RE tag
   always_ff @(posedge clk) begin
     if (take_re) begin
       meta_ring[next_tag] <= meta_new;
-      y0_ring[next_tag[1:0]] <= y0_word.y0;
+      y0_ring[next_tag[Y0_BITS-1:0]] <= y0_word.y0;
     end
   end
 
@@ -234,10 +232,36 @@ module tdm_llr
       issue_layers <= token.job.layers;
       issue_count <= token.count;
       issue_sym <= token.sym;
+      issue_mods <= token.job.mods;
+      issue_perm <= perm;
       for (int j = 0; j < MAX_LAYERS; j++) begin
         issue_half_bits[j] <= (j < int'(token.job.layers))
                             ? mod_half_bits(token.job.mods[perm[j]]) : 3'd1;
       end
+    end
+  end
+
+  // Byte layout of the RE, from the issue registers and written once in its first phase
+  always_comb begin
+    logic [MAX_LAYERS-1:0][3:0] layer_bits;
+    logic [MAX_LAYERS-1:0][5:0] layer_offset;
+    logic [5:0] offset;
+    offset = '0;
+    for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+      layer_bits[layer] = (layer < int'(issue_layers)) ? {mod_half_bits(issue_mods[layer]), 1'b0} : '0;
+      layer_offset[layer] = offset;
+      offset = offset + 6'(layer_bits[layer]);
+    end
+    for (int j = 0; j < MAX_LAYERS; j++) begin
+      issue_offset[j] = layer_offset[issue_perm[j]];
+      issue_bits[j] = (j < int'(issue_layers)) ? layer_bits[issue_perm[j]] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && issue_valid && issue_phase == '0) begin
+      offset_ring[issue_tag] <= issue_offset;
+      bits_ring[issue_tag] <= issue_bits;
     end
   end
 
@@ -271,7 +295,7 @@ module tdm_llr
     .bank_r      (bank_r),
     .bank_reg    (bank_reg),
     .y0_tag      (y0_tag),
-    .y0          (y0_ring[y0_tag[1:0]]),
+    .y0          (y0_ring[y0_tag[Y0_BITS-1:0]]),
     .out_valid   (metric_valid),
     .out_last    (metric_last),
     .out_phase   (metric_phase),
@@ -285,8 +309,8 @@ module tdm_llr
 
   // Sort, counter-hypotheses and gain
   assign ring_gain = meta_ring[gain_tag].gain;
-  assign ring_offset = meta_ring[layout_tag].layout_offset;
-  assign ring_bits = meta_ring[layout_tag].layout_bits;
+  assign ring_offset = offset_ring[layout_tag];
+  assign ring_bits = bits_ring[layout_tag];
 
   tdm_llr_soft #(
     .LANES     (LANES),
@@ -321,29 +345,44 @@ module tdm_llr
   assign meta_out = meta_ring[soft_tag];
 
   always_comb begin
-    result.job = meta_out.job;
-    result.prb = meta_out.prb;
-    result.re_idx = meta_out.re_idx;
-    result.flags = meta_out.flags;
-    result.prb_flags = meta_out.prb_flags;
-    result.clip_count = meta_out.erased ? '0 : soft_clip_count;
-    result.clipped = !meta_out.erased && (soft_clip_count != '0);
-    result.llr = meta_out.erased ? '0 : soft_llr;
+    result.word.job = meta_out.job;
+    result.word.prb = meta_out.prb;
+    result.word.re_idx = meta_out.re_idx;
+    result.word.flags = meta_out.flags;
+    result.word.prb_flags = meta_out.prb_flags;
+    result.word.clip_count = meta_out.erased ? '0 : soft_clip_count;
+    result.word.clipped = !meta_out.erased && (soft_clip_count != '0);
+    result.word.llr = meta_out.erased ? '0 : soft_llr;
+    result.release_bank = meta_out.release_bank;
+    result.bank = meta_out.bank;
   end
 
-  assign llr_o.valid = soft_valid;
-  assign llr_o.data = result;
+  // The output buffer gives the pipeline a stall signal from its own register, not from llr_o
+  tdm_elastic #(
+    .T(out_entry_t)
+  ) u_out_buffer (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (soft_valid),
+    .in_ready (out_space),
+    .in_data  (result),
+    .out_valid(llr_o.valid),
+    .out_ready(llr_o.ready),
+    .out_data (out_entry)
+  );
+
+  assign llr_o.data = out_entry.word;
 
   // Bank release by the last token of a PRB, unless an abort has cleared the bank since
-  assign release_valid = llr_o.valid && llr_o.ready && meta_out.release_bank
-                      && !ctl.ended[meta_out.job.seq];
+  assign release_valid = llr_o.valid && llr_o.ready && out_entry.release_bank
+                      && !ctl.ended[out_entry.word.job.seq];
 
   // Fields this unit passes by or never reads
-  assign unused_fields = ^{token.yred, token.metric, token.c_eff, y0_tag[TAG_BITS-1:2],
-                           meta_out.gain, meta_out.layout_offset, meta_out.layout_bits};
+  assign unused_fields = ^{token.yred, token.metric, token.c_eff, y0_tag[TAG_BITS-1:Y0_BITS],
+                           meta_out.gain};
 
   // Control sideband
-  assign ctl.busy = issue_valid || metric_busy || soft_busy || soft_valid;
+  assign ctl.busy = issue_valid || metric_busy || soft_busy || soft_valid || llr_o.valid;
   assign ctl.prb_done = release_valid;
   assign ctl.event_hit = '0;
   assign ctl.event_info = '0;

@@ -44,7 +44,9 @@ module tdm_llr_soft
   localparam int unsigned HALF_W = D_W / 2;
   localparam int unsigned PROD_W = HALF_W + GAIN_MANT_W;
   localparam int unsigned X_W = D_W + GAIN_MANT_W;
-  localparam int unsigned LANE_STAGES = 6;
+  localparam int unsigned MANT_SPLIT = 11;
+  localparam int unsigned QUARTER_W = HALF_W + GAIN_MANT_W - MANT_SPLIT;
+  localparam int unsigned LANE_STAGES = 7;
   localparam int unsigned GAIN_GROUP_BITS = GAIN_LANES;
 
   typedef logic [KEY_W-1:0] key_t;
@@ -261,13 +263,14 @@ module tdm_llr_soft
   d_t [GAIN_LANES-1:0] other_0;
   d_t best_0;
   logic [GAIN_LANES-1:0][D_W-1:0] diff_1;
-  logic [GAIN_LANES-1:0][PROD_W-1:0] high_2;
-  logic [GAIN_LANES-1:0][PROD_W-1:0] low_2;
-  logic [GAIN_LANES-1:0][32:0] sum_low_3;
-  logic [GAIN_LANES-1:0][X_W-33:0] sum_high_3;
-  logic [GAIN_LANES-1:0][X_W-1:0] product_4;
-  logic [GAIN_LANES-1:0][7:0] rounded_5;
-  logic [GAIN_LANES-1:0][LLR_W-1:0] llr_6;
+  logic [GAIN_LANES-1:0][3:0][QUARTER_W-1:0] quarter_2;
+  logic [GAIN_LANES-1:0][PROD_W-1:0] high_3;
+  logic [GAIN_LANES-1:0][PROD_W-1:0] low_3;
+  logic [GAIN_LANES-1:0][32:0] sum_low_4;
+  logic [GAIN_LANES-1:0][X_W-33:0] sum_high_4;
+  logic [GAIN_LANES-1:0][X_W-1:0] product_5;
+  logic [GAIN_LANES-1:0][7:0] rounded_6;
+  logic [GAIN_LANES-1:0][LLR_W-1:0] llr_7;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -293,78 +296,83 @@ module tdm_llr_soft
     end
   end
 
-  // Give every gain lane its own copy of the mantissa to keep the fanout off the products
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      for (int lane = 0; lane < GAIN_LANES; lane++) begin
-        mant_1[lane] <= mant_0;
-      end
-    end
-  end
-
   for (genvar lane = 0; lane < GAIN_LANES; lane++) begin : g_gain
 
-    // Stage 1: distance to the counter-hypothesis
+    // Stage 1: distance to the counter-hypothesis, and the mantissa. A lane whose bit has no
+    // counter-hypothesis takes a zero mantissa, which keeps every lane's copy its own register.
     always_ff @(posedge clk) begin
       if (advance) begin
         diff_1[lane] <= D_W'(other_0[lane] - best_0);
+        mant_1[lane] <= lane_missing[0][lane] ? '0 : mant_0;
       end
     end
 
-    // Stage 2: two partial products
+    // Stage 2: four partial products, each half of the distance by each half of the mantissa
     always_ff @(posedge clk) begin
       if (advance) begin
-        high_2[lane] <= PROD_W'(diff_1[lane][D_W-1:HALF_W]) * PROD_W'(mant_1[lane]);
-        low_2[lane] <= PROD_W'(diff_1[lane][HALF_W-1:0]) * PROD_W'(mant_1[lane]);
+        quarter_2[lane][0] <= diff_1[lane][HALF_W-1:0] * mant_1[lane][MANT_SPLIT-1:0];
+        quarter_2[lane][1] <= diff_1[lane][HALF_W-1:0] * mant_1[lane][GAIN_MANT_W-1:MANT_SPLIT];
+        quarter_2[lane][2] <= diff_1[lane][D_W-1:HALF_W] * mant_1[lane][MANT_SPLIT-1:0];
+        quarter_2[lane][3] <= diff_1[lane][D_W-1:HALF_W] * mant_1[lane][GAIN_MANT_W-1:MANT_SPLIT];
       end
     end
 
-    // Stage 3: low word and the high part without its carry
+    // Stage 3: each half of the distance by the whole mantissa
     always_ff @(posedge clk) begin
       if (advance) begin
-        sum_low_3[lane] <= 33'(low_2[lane][31:0]) + 33'({high_2[lane][31-HALF_W:0], HALF_W'(0)});
-        sum_high_3[lane] <= (X_W - 32)'(low_2[lane][PROD_W-1:32])
-                          + (X_W - 32)'(high_2[lane][PROD_W-1:32-HALF_W]);
+        low_3[lane][MANT_SPLIT-1:0] <= quarter_2[lane][0][MANT_SPLIT-1:0];
+        low_3[lane][PROD_W-1:MANT_SPLIT] <= quarter_2[lane][1] + QUARTER_W'(quarter_2[lane][0][QUARTER_W-1:MANT_SPLIT]);
+        high_3[lane][MANT_SPLIT-1:0] <= quarter_2[lane][2][MANT_SPLIT-1:0];
+        high_3[lane][PROD_W-1:MANT_SPLIT] <= quarter_2[lane][3] + QUARTER_W'(quarter_2[lane][2][QUARTER_W-1:MANT_SPLIT]);
       end
     end
 
-    // Stage 4: full product
+    // Stage 4: low word and the high part without its carry
     always_ff @(posedge clk) begin
       if (advance) begin
-        product_4[lane] <= {sum_high_3[lane] + (X_W - 32)'(sum_low_3[lane][32]),
-                            sum_low_3[lane][31:0]};
+        sum_low_4[lane] <= 33'(low_3[lane][31:0]) + 33'({high_3[lane][31-HALF_W:0], HALF_W'(0)});
+        sum_high_4[lane] <= (X_W - 32)'(low_3[lane][PROD_W-1:32])
+                          + (X_W - 32)'(high_3[lane][PROD_W-1:32-HALF_W]);
       end
     end
 
-    // Stage 5: round half up and saturate past 255
+    // Stage 5: full product
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        product_5[lane] <= {sum_high_4[lane] + (X_W - 32)'(sum_low_4[lane][32]),
+                            sum_low_4[lane][31:0]};
+      end
+    end
+
+    // Stage 6: round half up and saturate past 255
     always_ff @(posedge clk) begin
       if (advance) begin
         logic [X_W-1:0] quotient;
-        if (lane_shift[4] == '0) begin
-          quotient = product_4[lane];
-          rounded_5[lane] <= (quotient > X_W'(255)) ? 8'd255 : quotient[7:0];
+        if (lane_shift[5] == '0) begin
+          quotient = product_5[lane];
+          rounded_6[lane] <= (quotient > X_W'(255)) ? 8'd255 : quotient[7:0];
         end else begin
-          quotient = product_4[lane] >> (lane_shift[4] - GAIN_SHIFT_W'(1));
-          rounded_5[lane] <= (quotient > X_W'(255)) ? 8'd128
+          quotient = product_5[lane] >> (lane_shift[5] - GAIN_SHIFT_W'(1));
+          rounded_6[lane] <= (quotient > X_W'(255)) ? 8'd128
                            : 8'(quotient[7:1]) + 8'(quotient[0]);
         end
       end
     end
 
-    // Stage 6: clip, floor of one and sign
+    // Stage 7: clip, floor of one and sign
     always_ff @(posedge clk) begin
       if (advance) begin
         logic [7:0] magnitude;
-        if (lane_missing[5][lane]) begin
+        if (lane_missing[6][lane]) begin
           magnitude = 8'(llr_clip);
-        end else if (rounded_5[lane] == '0) begin
+        end else if (rounded_6[lane] == '0) begin
           magnitude = (llr_clip == '0) ? '0 : 8'd1;
-        end else if (rounded_5[lane] > 8'(llr_clip)) begin
+        end else if (rounded_6[lane] > 8'(llr_clip)) begin
           magnitude = 8'(llr_clip);
         end else begin
-          magnitude = rounded_5[lane];
+          magnitude = rounded_6[lane];
         end
-        llr_6[lane] <= lane_beta[5][lane] ? -magnitude : magnitude;
+        llr_7[lane] <= lane_beta[6][lane] ? -magnitude : magnitude;
       end
     end
 
@@ -378,7 +386,7 @@ module tdm_llr_soft
 
   always_ff @(posedge clk) begin
     if (advance && lane_valid[LANE_STAGES]) begin
-      slots[GAIN_LANES*lane_phase[LANE_STAGES]+:GAIN_LANES] <= llr_6;
+      slots[GAIN_LANES*lane_phase[LANE_STAGES]+:GAIN_LANES] <= llr_7;
       slots_tag <= lane_tag[LANE_STAGES];
       slots_clips <= lane_clips[LANE_STAGES];
     end
