@@ -524,7 +524,8 @@ where ``S`` is the token's ``count``. Candidate ``n``'s sorted component ``j`` i
    ``d`` over the candidates whose bit differs. If there is none, the magnitude is the LLR
    clip. Otherwise ``diff = d_other - d_best`` and the magnitude is
    ``min(clip, max(1, rnd(diff * gain.mant, gain.shift)))``. The LLR is plus the
-   magnitude for ``beta = 0`` and minus it for ``beta = 1``.
+   magnitude for ``beta = 0`` and minus it for ``beta = 1``. Step 7 holds for any gain
+   shift from 0 to 33, although tdm_qr gives shifts from 19 to 33 only.
 
 LLR bytes are ordered by original layer and, within a layer, by bit. Byte ``n`` of the
 RE is the ``n``-th LLR in this order, and bytes at or above ``B`` (the sum of the bits per

@@ -228,15 +228,15 @@ datapath (``tdm_llr_lane``):
    * - stages
      - work
    * - 1
-     - the symbols of the candidate and ``T`` are placed in registers, with a copy of every
-       symbol for each row of ``T``
+     - the symbols of the candidate and ``T`` are placed in registers, with two copies of
+       ``T`` and of every symbol for each row of ``T``
    * - 2 and 3
      - the four real products of every ``T`` entry, then their complex sums
    * - 4 to 6
      - ``u = T v``, one pair of columns a stage
    * - 7
-     - clipping and the clip count, with a copy of every clipped component for each row of
-       ``R`` and a copy of ``R`` from the bank
+     - clipping and the clip count, with two copies of ``R`` from the bank and of every
+       clipped component for each row of ``R``
    * - 8 and 9
      - the four real products of every ``R`` entry with the bits alongside, then their complex
        sums, the symbol energy and the regularization constant of the bank
@@ -255,9 +255,9 @@ datapath (``tdm_llr_lane``):
      - every term below bit 16 of ``d`` summed, then the upper squares added to bits 16 and up
 
 Every add in the metric has two inputs and at most 32 bits, because a wider or three-input add
-does not fit the clock. The copies of the operand registers keep the fan-out of each register
-to the products of one row. A copy is zeroed for a row at or above ``L`` and for a lane without
-a candidate, so that synthesis keeps every copy as its own register.
+does not fit the clock. Every operand register of a ``T`` or ``R`` product drives that product
+alone. Each copy is zeroed under its own condition, for a row at or above ``L`` or a lane
+without a candidate, so that synthesis keeps the copies apart.
 
 The list of 8 is then sorted by ``{d, n}`` in a 6-layer network with one compare and
 select per layer, and every bit takes its counter-hypothesis from the first candidate in

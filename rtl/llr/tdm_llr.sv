@@ -86,6 +86,8 @@ module tdm_llr
   logic [MAX_LAYERS-1:0][3:0] bits_ring[RING];
   logic [MAX_LAYERS-1:0][5:0] issue_offset;
   logic [MAX_LAYERS-1:0][3:0] issue_bits;
+  logic [MAX_LAYERS-1:0][5:0] layout_offset;
+  logic [MAX_LAYERS-1:0][3:0] layout_bits;
   meta_t meta_new;
   meta_t meta_out;
   tdm_gain_t ring_gain;
@@ -241,14 +243,16 @@ module tdm_llr
     end
   end
 
-  // Byte layout of the RE, from the issue registers and written once in its first phase
+  // Byte layout of the RE, from the issue registers. It is registered in the first phase and
+  // written to its ring in the second, to keep the ring select off the prefix sum.
   always_comb begin
     logic [MAX_LAYERS-1:0][3:0] layer_bits;
     logic [MAX_LAYERS-1:0][5:0] layer_offset;
     logic [5:0] offset;
     offset = '0;
     for (int layer = 0; layer < MAX_LAYERS; layer++) begin
-      layer_bits[layer] = (layer < int'(issue_layers)) ? {mod_half_bits(issue_mods[layer]), 1'b0} : '0;
+      layer_bits[layer] = (layer < int'(issue_layers))
+                        ? {mod_half_bits(issue_mods[layer]), 1'b0} : '0;
       layer_offset[layer] = offset;
       offset = offset + 6'(layer_bits[layer]);
     end
@@ -259,9 +263,13 @@ module tdm_llr
   end
 
   always_ff @(posedge clk) begin
-    if (advance && issue_valid && issue_phase == '0) begin
-      offset_ring[issue_tag] <= issue_offset;
-      bits_ring[issue_tag] <= issue_bits;
+    if (advance && issue_valid && issue_phase == PHASE_BITS'(0)) begin
+      layout_offset <= issue_offset;
+      layout_bits <= issue_bits;
+    end
+    if (advance && issue_valid && issue_phase == PHASE_BITS'(1)) begin
+      offset_ring[issue_tag] <= layout_offset;
+      bits_ring[issue_tag] <= layout_bits;
     end
   end
 

@@ -64,19 +64,19 @@ module tdm_llr_lane
   typedef logic signed [CROSS_W+3:0] cross_t;
   typedef logic signed [MID_W-1:0] mid_t;
 
-  // Back-mapping, a row copy of every symbol
-  sym_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0][1:0] v_1;
-  tdm_cint_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] t_1;
+  // Back-mapping, with two copies of T and of every symbol for each row of T
+  sym_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0][1:0][1:0] v_1;
+  tdm_cint_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0][1:0] t_1;
   p_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0][3:0] tv_2;
   c_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0][1:0] tv_3;
   u_t [MAX_LAYERS-1:0][3:0][1:0] u_4;
   u_t [MAX_LAYERS-1:0][1:0][1:0] u_5;
   u_t [MAX_LAYERS-1:0][1:0] u_6;
 
-  // Clipping, with a row copy of every component for the products of R
+  // Clipping, with two copies of R and of every component for each row of R
   uc_t [MAX_LAYERS-1:0][1:0] uc_7;
-  uc_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0][1:0] ucr_7;
-  tdm_cval_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] r_7;
+  uc_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0][1:0][1:0] ucr_7;
+  tdm_cval_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0][1:0] r_7;
   logic [4:0] clips_7;
   uc_t [MAX_LAYERS-1:0][1:0] uc_8;
 
@@ -159,17 +159,21 @@ module tdm_llr_lane
     return square;
   endfunction
 
-  // Stage 1: symbols and T. Copies of unused rows and of a lane without a candidate are zeroed,
-  // which keeps every copy its own register.
+  // Stage 1: symbols and T, so that every register drives one product. Each copy is zeroed under
+  // its own condition for unused rows or a lane without a candidate, which keeps synthesis from
+  // merging the copies.
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int j = 0; j < MAX_LAYERS; j++) begin
         for (int k = 0; k < MAX_LAYERS; k++) begin
           for (int part = 0; part < 2; part++) begin
-            v_1[j][k][part] <= (j < int'(in_layers) && k < int'(in_layers))
-                             ? sym_t'(in_sym[2*k+part]) : '0;
+            v_1[j][k][0][part] <= (j < int'(in_layers) && k < int'(in_layers))
+                                ? sym_t'(in_sym[2*k+part]) : '0;
+            v_1[j][k][1][part] <= (j < int'(in_layers) && k < int'(in_layers) && in_lane_ok)
+                                ? sym_t'(in_sym[2*k+part]) : '0;
           end
-          t_1[j][k] <= in_lane_ok ? bank_t[in_bank][j][k] : '0;
+          t_1[j][k][0] <= in_lane_ok ? bank_t[in_bank][j][k] : '0;
+          t_1[j][k][1] <= (in_lane_ok && j < int'(in_layers)) ? bank_t[in_bank][j][k] : '0;
         end
       end
     end
@@ -180,10 +184,10 @@ module tdm_llr_lane
     if (advance) begin
       for (int j = 0; j < MAX_LAYERS; j++) begin
         for (int k = 0; k < MAX_LAYERS; k++) begin
-          tv_2[j][k][0] <= t_1[j][k].re * v_1[j][k][0];
-          tv_2[j][k][1] <= t_1[j][k].im * v_1[j][k][1];
-          tv_2[j][k][2] <= t_1[j][k].re * v_1[j][k][1];
-          tv_2[j][k][3] <= t_1[j][k].im * v_1[j][k][0];
+          tv_2[j][k][0] <= t_1[j][k][0].re * v_1[j][k][0][0];
+          tv_2[j][k][1] <= t_1[j][k][0].im * v_1[j][k][0][1];
+          tv_2[j][k][2] <= t_1[j][k][1].re * v_1[j][k][1][1];
+          tv_2[j][k][3] <= t_1[j][k][1].im * v_1[j][k][1][0];
         end
       end
     end
@@ -246,14 +250,16 @@ module tdm_llr_lane
           end
           uc_7[k][part] <= clipped;
           for (int j = 0; j < MAX_LAYERS; j++) begin
-            ucr_7[j][k][part] <= (j < int'(layers_6)) ? clipped : '0;
+            ucr_7[j][k][0][part] <= (j < int'(layers_6)) ? clipped : '0;
+            ucr_7[j][k][1][part] <= (j < int'(layers_6) && lane_ok_6) ? clipped : '0;
           end
         end
       end
       clips_7 <= count;
       for (int j = 0; j < MAX_LAYERS; j++) begin
         for (int k = 0; k < MAX_LAYERS; k++) begin
-          r_7[j][k] <= (k >= j && lane_ok_6) ? bank_r[bank_6][j][k] : '0;
+          r_7[j][k][0] <= (k >= j && lane_ok_6) ? bank_r[bank_6][j][k] : '0;
+          r_7[j][k][1] <= (k >= j && lane_ok_6 && j < int'(layers_6)) ? bank_r[bank_6][j][k] : '0;
         end
       end
     end
@@ -266,10 +272,10 @@ module tdm_llr_lane
         logic [3:0] part_bits[2];
         for (int k = 0; k < MAX_LAYERS; k++) begin
           if (k >= j) begin
-            rp_8[j][k][0] <= r_7[j][k].re * ucr_7[j][k][0];
-            rp_8[j][k][1] <= r_7[j][k].im * ucr_7[j][k][1];
-            rp_8[j][k][2] <= r_7[j][k].re * ucr_7[j][k][1];
-            rp_8[j][k][3] <= r_7[j][k].im * ucr_7[j][k][0];
+            rp_8[j][k][0] <= r_7[j][k][0].re * ucr_7[j][k][0][0];
+            rp_8[j][k][1] <= r_7[j][k][0].im * ucr_7[j][k][0][1];
+            rp_8[j][k][2] <= r_7[j][k][1].re * ucr_7[j][k][1][1];
+            rp_8[j][k][3] <= r_7[j][k][1].im * ucr_7[j][k][1][0];
           end else begin
             rp_8[j][k] <= '0;
           end
@@ -305,7 +311,8 @@ module tdm_llr_lane
       for (int j = 0; j < MAX_LAYERS; j++) begin
         for (int part = 0; part < 2; part++) begin
           for (int group = 0; group < 4; group++) begin
-            rs_10[j][group][part] <= RS_W'(rc_9[j][2*group][part]) + RS_W'(rc_9[j][2*group+1][part]);
+            rs_10[j][group][part] <= RS_W'(rc_9[j][2*group][part])
+                                   + RS_W'(rc_9[j][2*group+1][part]);
           end
           for (int group = 0; group < 2; group++) begin
             rs_11[j][group][part] <= rs_10[j][2*group][part] + rs_10[j][2*group+1][part];
@@ -411,7 +418,8 @@ module tdm_llr_lane
   always_ff @(posedge clk) begin
     if (advance) begin
       d_21[MID_SPLIT-1:0] <= mid_20[MID_SPLIT-1:0];
-      d_21[D_W-1:MID_SPLIT] <= (D_W - MID_SPLIT)'(high_20) + (D_W - MID_SPLIT)'(mid_20 >>> MID_SPLIT);
+      d_21[D_W-1:MID_SPLIT] <= (D_W - MID_SPLIT)'(high_20)
+                             + (D_W - MID_SPLIT)'(mid_20 >>> MID_SPLIT);
     end
   end
 

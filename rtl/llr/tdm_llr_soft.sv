@@ -321,9 +321,11 @@ module tdm_llr_soft
     always_ff @(posedge clk) begin
       if (advance) begin
         low_3[lane][MANT_SPLIT-1:0] <= quarter_2[lane][0][MANT_SPLIT-1:0];
-        low_3[lane][PROD_W-1:MANT_SPLIT] <= quarter_2[lane][1] + QUARTER_W'(quarter_2[lane][0][QUARTER_W-1:MANT_SPLIT]);
+        low_3[lane][PROD_W-1:MANT_SPLIT] <= quarter_2[lane][1]
+                                          + QUARTER_W'(quarter_2[lane][0][QUARTER_W-1:MANT_SPLIT]);
         high_3[lane][MANT_SPLIT-1:0] <= quarter_2[lane][2][MANT_SPLIT-1:0];
-        high_3[lane][PROD_W-1:MANT_SPLIT] <= quarter_2[lane][3] + QUARTER_W'(quarter_2[lane][2][QUARTER_W-1:MANT_SPLIT]);
+        high_3[lane][PROD_W-1:MANT_SPLIT] <= quarter_2[lane][3]
+                                           + QUARTER_W'(quarter_2[lane][2][QUARTER_W-1:MANT_SPLIT]);
       end
     end
 

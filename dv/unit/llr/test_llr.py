@@ -516,7 +516,8 @@ def synthetic_prb(job, prb_index, state, res, clip):
     for re_idx, (y0, symbols) in enumerate(res):
         token_flags = flags(first_of_prb=int(re_idx == 0), last_of_prb=int(re_idx == len(res) - 1))
         out = bt.llr(state, y0, [(0, sym) for sym in symbols], job, clip)
-        token = tw.token_word(job, prb_index, re_idx, token_flags, count=len(symbols), symbols=symbols)
+        token = tw.token_word(job, prb_index, re_idx, token_flags, count=len(symbols),
+                              symbols=symbols)
         prb.items.append(Item(token, tw.y0_word(y0),
                               expected_of(job, prb_index, re_idx, token_flags, prb_flags,
                                           out.llr, out.clip_count)))
@@ -571,8 +572,8 @@ async def test_full_scale_metrics(dut):
         R = np.zeros((8, 8, 2), dtype=np.int64)
         for j in range(8):
             for k in range(j, 8):
-                R[j, k] = [rng.choice([(1 << 17) - 1, -(1 << 17), rng.randint(-(1 << 17), (1 << 17) - 1)])
-                           for _ in range(2)]
+                full = [(1 << 17) - 1, -(1 << 17), rng.randint(-(1 << 17), (1 << 17) - 1)]
+                R[j, k] = [rng.choice(full) for _ in range(2)]
         state = replace(state, R=R, T=identity_t(), reg=[0xFFFF] * 8, gain=gain)
         res = []
         for _ in range(6):
