@@ -235,8 +235,8 @@ datapath (``tdm_llr_lane``):
    * - 4 to 6
      - ``u = T v``, one pair of columns a stage
    * - 7
-     - clipping and the clip count, with two copies of ``R`` from the bank and of every
-       clipped component for each row of ``R``
+     - clipping and the clip count, with a copy of ``R`` from the bank and of every clipped
+       component for each row of ``R``
    * - 8 and 9
      - the four real products of every ``R`` entry with the bits alongside, then their complex
        sums, the symbol energy and the regularization constant of the bank
@@ -255,9 +255,11 @@ datapath (``tdm_llr_lane``):
      - every term below bit 16 of ``d`` summed, then the upper squares added to bits 16 and up
 
 Every add in the metric has two inputs and at most 32 bits, because a wider or three-input add
-does not fit the clock. Every operand register of a ``T`` or ``R`` product drives that product
-alone. Each copy is zeroed under its own condition, for a row at or above ``L`` or a lane
-without a candidate, so that synthesis keeps the copies apart.
+does not fit the clock. Every operand register of a ``T`` product drives that product alone,
+and an operand register of an ``R`` product drives the products of one entry. Each copy is
+zeroed under its own condition, for a row at or above ``L`` or a lane without a candidate, so
+that synthesis keeps the copies apart. Two copies for the ``R`` products, as for ``T``, made
+the products slower in synthesis, so they have one.
 
 The list of 8 is then sorted by ``{d, n}`` in a 6-layer network with one compare and
 select per layer, and every bit takes its counter-hypothesis from the first candidate in

@@ -73,10 +73,10 @@ module tdm_llr_lane
   u_t [MAX_LAYERS-1:0][1:0][1:0] u_5;
   u_t [MAX_LAYERS-1:0][1:0] u_6;
 
-  // Clipping, with two copies of R and of every component for each row of R
+  // Clipping, with a copy of R and of every component for each row of R
   uc_t [MAX_LAYERS-1:0][1:0] uc_7;
-  uc_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0][1:0][1:0] ucr_7;
-  tdm_cval_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0][1:0] r_7;
+  uc_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0][1:0] ucr_7;
+  tdm_cval_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] r_7;
   logic [4:0] clips_7;
   uc_t [MAX_LAYERS-1:0][1:0] uc_8;
 
@@ -250,16 +250,14 @@ module tdm_llr_lane
           end
           uc_7[k][part] <= clipped;
           for (int j = 0; j < MAX_LAYERS; j++) begin
-            ucr_7[j][k][0][part] <= (j < int'(layers_6)) ? clipped : '0;
-            ucr_7[j][k][1][part] <= (j < int'(layers_6) && lane_ok_6) ? clipped : '0;
+            ucr_7[j][k][part] <= (j < int'(layers_6)) ? clipped : '0;
           end
         end
       end
       clips_7 <= count;
       for (int j = 0; j < MAX_LAYERS; j++) begin
         for (int k = 0; k < MAX_LAYERS; k++) begin
-          r_7[j][k][0] <= (k >= j && lane_ok_6) ? bank_r[bank_6][j][k] : '0;
-          r_7[j][k][1] <= (k >= j && lane_ok_6 && j < int'(layers_6)) ? bank_r[bank_6][j][k] : '0;
+          r_7[j][k] <= (k >= j && lane_ok_6) ? bank_r[bank_6][j][k] : '0;
         end
       end
     end
@@ -272,10 +270,10 @@ module tdm_llr_lane
         logic [3:0] part_bits[2];
         for (int k = 0; k < MAX_LAYERS; k++) begin
           if (k >= j) begin
-            rp_8[j][k][0] <= r_7[j][k][0].re * ucr_7[j][k][0][0];
-            rp_8[j][k][1] <= r_7[j][k][0].im * ucr_7[j][k][0][1];
-            rp_8[j][k][2] <= r_7[j][k][1].re * ucr_7[j][k][1][1];
-            rp_8[j][k][3] <= r_7[j][k][1].im * ucr_7[j][k][1][0];
+            rp_8[j][k][0] <= r_7[j][k].re * ucr_7[j][k][0];
+            rp_8[j][k][1] <= r_7[j][k].im * ucr_7[j][k][1];
+            rp_8[j][k][2] <= r_7[j][k].re * ucr_7[j][k][1];
+            rp_8[j][k][3] <= r_7[j][k].im * ucr_7[j][k][0];
           end else begin
             rp_8[j][k] <= '0;
           end
