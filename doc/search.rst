@@ -258,8 +258,7 @@ Every add in the metric has two inputs and at most 32 bits, because a wider or t
 does not fit the clock. Every operand register of a ``T`` product drives that product alone,
 and an operand register of an ``R`` product drives the products of one entry. Each copy is
 zeroed under its own condition, for a row at or above ``L`` or a lane without a candidate, so
-that synthesis keeps the copies apart. Two copies for the ``R`` products, as for ``T``, made
-the products slower in synthesis, so they have one.
+that synthesis keeps the copies apart.
 
 The list of 8 is then sorted by ``{d, n}`` in a 6-layer network with one compare and
 select per layer, and every bit takes its counter-hypothesis from the first candidate in
@@ -294,9 +293,9 @@ advances while the buffer has a free entry or its last stage is empty, so ``llr_
 drives no pipeline register. The whole unit stalls as one pipeline.
 
 An RE is taken 48 cycles before its word is valid on ``llr_o`` when the output is ready. The
-tag ring holds 16 REs and the ``y0`` ring holds 8. The ``y0`` word is read for stage 13 at
-most 16 cycles after the RE was taken, and its entry is written again no earlier than 32 cycles
-after that. The bound checker counts the REs inside, the output buffer included, and fails
+tag ring holds 16 REs and the ``y0`` ring holds 8. The ``y0`` word is read into a register at
+stage 12, at most 15 cycles after the RE was taken, and its entry is written again no earlier
+than 32 cycles after that. The bound checker counts the REs inside, the output buffer included, and fails
 when a seventeenth would be taken.
 
 The output word holds the LLR bytes in output order, byte ``n`` in ``llr[n]``, so
