@@ -241,13 +241,84 @@ LLR unit
 of the tdm_llr section of the numerics document. The bank rules above apply. A token that
 meets a bank loaded as erased leaves erased, with ``prb_flags.erased`` set.
 
-Each RE takes 4 cycles, two candidates a cycle. Candidate metrics pass a 12-stage pipeline
-(``T v``, clipping and bits, ``R u``, the error vector, squares in their own stage, and an
-adder tree). The list of 8 is then sorted by ``{d, n}`` in a 6-layer network with one
-compare and select per layer, and every bit takes its counter-hypothesis from the first
-candidate in sorted order whose bit differs. The gain multiply runs 16 bits a cycle, split
-into two 20 by 23 products in their own stage, followed by the rounding, the clip and the
-sign. The whole unit stalls as one pipeline when ``llr_o`` is not ready.
+Each RE takes 4 cycles, two candidates a cycle. Each candidate has its own 21-stage metric
+datapath (``tdm_llr_lane``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - stages
+     - work
+   * - 1
+     - the symbols of the candidate and ``T`` are placed in registers, with two copies of
+       ``T`` and of every symbol for each row of ``T``
+   * - 2 and 3
+     - the four real products of every ``T`` entry, then their complex sums
+   * - 4 to 6
+     - ``u = T v``, one pair of columns a stage
+   * - 7
+     - clipping and the clip count, with a copy of ``R`` from the bank and of every clipped
+       component for each row of ``R``
+   * - 8 and 9
+     - the four real products of every ``R`` entry with the bits alongside, then their complex
+       sums, the symbol energy and the regularization constant of the bank
+   * - 10 to 12
+     - ``R u``, one pair of columns a stage, and the regularization term as two partial
+       products and their sum
+   * - 13
+     - the error vector with its saturation
+   * - 14
+     - the squares of the error as partial products: the upper 10 bits squared, the upper
+       times the lower 10 bits, and the lower 10 bits squared and floored by 16
+   * - 15 to 18
+     - each kind of partial product and the regularization terms summed over the RE, pairs a
+       stage
+   * - 19 to 21
+     - every term below bit 16 of ``d`` summed, then the upper squares added to bits 16 and up
+
+Every add in the metric has two inputs and at most 32 bits, because a wider or three-input add
+does not fit the clock. Every operand register of a ``T`` product drives that product alone,
+and an operand register of an ``R`` product drives the products of one entry. Each copy is
+zeroed under its own condition, for a row at or above ``L`` or a lane without a candidate, so
+that synthesis keeps the copies apart.
+
+The list of 8 is then sorted by ``{d, n}`` in a 6-layer network with one compare and
+select per layer, and every bit takes its counter-hypothesis from the first candidate in
+sorted order whose bit differs.
+
+The gain lanes handle 16 bits a cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 0
+     - the 16 counter-hypothesis metrics of the phase and the gain are picked
+   * - 1
+     - the best metric is subtracted
+   * - 2
+     - four partial products, each 20-bit half of the distance by the lower 11 or the upper
+       12 bits of the mantissa
+   * - 3
+     - each half of the distance by the whole mantissa
+   * - 4 and 5
+     - the full product, as a low word with its carry and a high part, then the carry added
+   * - 6
+     - rounding, and a saturation past 255
+   * - 7
+     - the floor of one, the clip and the sign
+
+A lane whose bit has no counter-hypothesis takes a zero mantissa, for the same reason as the
+zeroed copies of the metric. A two-entry buffer holds the output words, and the pipeline
+advances while the buffer has a free entry or its last stage is empty, so ``llr_o.ready``
+drives no pipeline register. The whole unit stalls as one pipeline.
+
+An RE is taken 48 cycles before its word is valid on ``llr_o`` when the output is ready. The
+tag ring holds 16 REs and the ``y0`` ring holds 8. The ``y0`` word is read into a register at
+stage 12, at most 15 cycles after the RE was taken, and its entry is written again no earlier
+than 32 cycles after that. The bound checker counts the REs inside, the output buffer included, and fails
+when a seventeenth would be taken.
 
 The output word holds the LLR bytes in output order, byte ``n`` in ``llr[n]``, so
 ``tdm_out`` copies them without reordering. Flags are those of the token, with ``erased``
@@ -268,10 +339,11 @@ Checkers
    * - ``tdm_llr_checker``
      - output handshake, a token uses only a valid bank that is not closing and whose tag
        is the token's ``{seq, prb}``, no write or ``set_valid`` into a valid bank, every
-       release hits a valid bank, erased words carry no LLR and no clips
+       release hits a valid bank, at most 16 REs inside, erased words carry no LLR and no
+       clips
    * - ``tdm_llr_sign_checker``
      - every LLR byte has the sign of the best candidate's bit and a magnitude from 1 to the
-       clip
+       clip, or is zero when the clip is zero
    * - ``tdm_search_fe_checker``
      - output handshakes, token and ``y0`` word leave together, a token with state only
        with its context loaded and tagged with its ``{seq, prb}``, markers without state,
