@@ -168,6 +168,9 @@ synth-$(1):
 endef
 $(foreach run,$(SYNTH_RUNS),$(eval $(call synth_rule,$(run))))
 
+# Layout of units, outside CI
+include syn/pnr.mk
+
 # ----------------------------------------------------------------------------------------------------------
 # Coverage
 

@@ -42,7 +42,8 @@ shuf --random-source=<(random_source) "$workdir/control" | sed 's/^/control\t/' 
 shuf --random-source=<(random_source) "$workdir/data" | sed 's/^/data\t/' > "$workdir/data.drawn"
 echo "draw: $(wc -l < "$workdir/all") candidate lines, $(wc -l < "$workdir/control") control"
 
-# Give the first lines of each shuffled list their fault and append the rows
-half=$((count / 2))
-python3 scripts/mutants/operators.py "$table" "$workdir/control.drawn" "$half" "$workdir/data.drawn" "$((count - half))"
+# Give the first lines of each shuffled list their fault and append the rows. MUTANT_CONTROL sets the
+# control share of a later draw that replaces retired rows of one class.
+control_count=${MUTANT_CONTROL:-$((count / 2))}
+python3 scripts/mutants/operators.py "$table" "$workdir/control.drawn" "$control_count" "$workdir/data.drawn" "$((count - control_count))"
 echo "draw: table has $(grep -cvE '^(#|id\b)' "$table") rows"

@@ -98,7 +98,13 @@ def main():
         table.write_text(HEADER)
     rows = [line for line in table.read_text().splitlines() if line and not line.startswith(("#", "id\t"))]
     taken = {(row.split("\t")[3], row.split("\t")[5]) for row in rows}
-    next_id = len(rows) + 1
+
+    # Number on after every row ever drawn, retired rows included
+    retired = table.with_name("retired.tsv")
+    old_rows = [line for line in retired.read_text().splitlines()
+                if line and not line.startswith(("#", "id\t"))] if retired.exists() else []
+    numbers = [int(row.split("\t")[0][1:]) for row in rows + old_rows]
+    next_id = max(numbers, default=0) + 1
     with table.open("a") as out:
         for drawn, quota in quotas:
             added = 0
