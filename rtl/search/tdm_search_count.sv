@@ -34,7 +34,7 @@ module tdm_search_count #(
   localparam int unsigned RHS_W = MET_W + FACTOR_W;
   localparam int unsigned THR_W = RHS_W + 3;
   localparam int unsigned LHS_W = MET_W + LAYER_W;
-  localparam int unsigned STAGES = 7;
+  localparam int unsigned STAGES = 8;
   localparam logic [FACTOR_W-1:0] LEVEL_FACTOR = FACTOR_W'(LEVEL + 2);
 
   typedef logic [M_W-1:0] count_t;
@@ -42,11 +42,11 @@ module tdm_search_count #(
   // Sideband
   logic [STAGES:0] valid;
   logic [STAGES:0][SLOT_W-1:0] slot;
-  logic [2:0][M_W-1:0] survivors;
-  logic [2:0][M_W-1:0] children;
-  logic [2:0][M_W-1:0] m;
-  logic [2:0] adaptive;
-  logic [2:0] root;
+  logic [3:0][M_W-1:0] survivors;
+  logic [3:0][M_W-1:0] children;
+  logic [3:0][M_W-1:0] m;
+  logic [3:0] adaptive;
+  logic [3:0] root;
 
   assign valid[0] = in_valid;
   assign slot[0] = in_slot;
@@ -61,11 +61,28 @@ module tdm_search_count #(
 
   always_ff @(posedge clk) begin
     slot[STAGES:1] <= slot[STAGES-1:0];
-    survivors <= {survivors[1:0], in_survivors};
-    children <= {children[1:0], in_children};
-    m <= {m[1:0], in_m};
-    adaptive <= {adaptive[1:0], in_adaptive};
-    root <= {root[1:0], in_root};
+    survivors <= {survivors[2:0], in_survivors};
+    children <= {children[2:0], in_children};
+    m <= {m[2:0], in_m};
+    adaptive <= {adaptive[2:0], in_adaptive};
+    root <= {root[2:0], in_root};
+  end
+
+  // Threshold operands
+  logic [M_MAX-1:0][MET_W-1:0] pm;
+  logic [MET_W-1:0] pm_first;
+  logic [M_MAX-1:0][LAYER_W-1:0] layers;
+  logic [FACTOR_W-1:0] factor;
+
+  // The input path metrics fan out across the whole stage, so the multipliers take their own
+  // copies, one per survivor, and the first one again for the right-hand side.
+  always_ff @(posedge clk) begin
+    pm <= in_pm;
+    pm_first <= in_pm[0];
+    for (int unsigned index = 0; index < M_MAX; index++) begin
+      layers[index] <= in_layers;
+    end
+    factor <= LEVEL_FACTOR * FACTOR_W'(in_c_eff);
   end
 
   // Both sides of the threshold test, 16 * 2L * pm_l against (i + 2) * c_eff * pm_0
@@ -74,9 +91,9 @@ module tdm_search_count #(
 
   always_ff @(posedge clk) begin
     for (int unsigned index = 0; index < M_MAX; index++) begin
-      lhs[index] <= LHS_W'(in_pm[index]) * LHS_W'(in_layers);
+      lhs[index] <= LHS_W'(pm[index]) * LHS_W'(layers[index]);
     end
-    rhs <= RHS_W'(in_pm[0]) * RHS_W'(LEVEL_FACTOR * FACTOR_W'(in_c_eff));
+    rhs <= RHS_W'(pm_first) * RHS_W'(factor);
   end
 
   // Thresholds k times the unit, k = 1 .. 7
@@ -102,7 +119,7 @@ module tdm_search_count #(
   always_ff @(posedge clk) begin
     for (int unsigned index = 0; index < M_MAX; index++) begin
       for (int unsigned k = 1; k < ROWS; k++) begin
-        above[index][k] <= (scaled[index] > threshold[k]) && (k < children[1]);
+        above[index][k] <= (scaled[index] > threshold[k]) && (k < children[2]);
       end
     end
   end
@@ -112,14 +129,14 @@ module tdm_search_count #(
 
   always_ff @(posedge clk) begin
     for (int unsigned index = 0; index < M_MAX; index++) begin
-      if (root[2]) begin
-        count[index] <= (index == 0) ? m[2] : '0;
-      end else if (index >= survivors[2]) begin
+      if (root[3]) begin
+        count[index] <= (index == 0) ? m[3] : '0;
+      end else if (index >= survivors[3]) begin
         count[index] <= '0;
-      end else if (adaptive[2]) begin
-        count[index] <= children[2] - M_W'($countones(above[index]));
+      end else if (adaptive[3]) begin
+        count[index] <= children[3] - M_W'($countones(above[index]));
       end else begin
-        count[index] <= children[2];
+        count[index] <= children[3];
       end
     end
   end
