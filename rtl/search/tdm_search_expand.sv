@@ -34,7 +34,9 @@ module tdm_search_expand #(
   localparam int unsigned RX_W = VAL_W + SYM_W;
   localparam int unsigned E_W = 20;
   localparam int unsigned SQ_W = 2 * E_W;
-  localparam int unsigned STAGES = 6;
+  localparam int unsigned LOW_W = 5;
+  localparam int unsigned HALF_W = E_W / 2;
+  localparam int unsigned STAGES = 8;
 
   typedef struct packed {
     logic signed [M_MAX-1:0][B_W-1:0] b;
@@ -141,7 +143,7 @@ module tdm_search_expand #(
   logic signed [LANES-1:0][SYM_W-1:0] symbol;
   logic signed [LANES-1:0][B_W-1:0] b_1;
   logic [LANES-1:0][MET_W-1:0] pm_1;
-  logic signed [VAL_W-1:0] diag_1;
+  logic signed [LANES-1:0][VAL_W-1:0] diag_1;
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -149,26 +151,28 @@ module tdm_search_expand #(
                                                    parents_q.dir[index[lane]]);
       b_1[lane] <= parents_q.b[index[lane]];
       pm_1[lane] <= parents_q.pm[index[lane]];
+      diag_1[lane] <= parents_q.diag;
     end
     valid_1 <= lane_valid;
     position_1 <= position;
     rank_1 <= rank;
     index_1 <= index;
-    diag_1 <= parents_q.diag;
   end
 
-  // Diagonal product
+  // Diagonal partial products, split at bit LOW_W of the symbol
   logic [LANES-1:0] valid_2;
   logic [LANES-1:0][POS_W-1:0] position_2;
   logic [LANES-1:0][RANK_W-1:0] rank_2;
   logic [LANES-1:0][INDEX_W-1:0] index_2;
-  logic signed [LANES-1:0][RX_W-1:0] rx;
+  logic signed [LANES-1:0][RX_W-1:0] rx_high;
+  logic signed [LANES-1:0][RX_W-1:0] rx_low;
   logic signed [LANES-1:0][B_W-1:0] b_2;
   logic [LANES-1:0][MET_W-1:0] pm_2;
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      rx[lane] <= RX_W'(diag_1) * RX_W'($signed(symbol[lane]));
+      rx_high[lane] <= RX_W'($signed(diag_1[lane]) * $signed(symbol[lane][SYM_W-1:LOW_W]));
+      rx_low[lane] <= RX_W'($signed(diag_1[lane]) * $signed({1'b0, symbol[lane][LOW_W-1:0]}));
     end
     valid_2 <= valid_1;
     position_2 <= position_1;
@@ -178,18 +182,39 @@ module tdm_search_expand #(
     pm_2 <= pm_1;
   end
 
-  // Residual
+  // Diagonal product
   logic [LANES-1:0] valid_3;
   logic [LANES-1:0][POS_W-1:0] position_3;
   logic [LANES-1:0][RANK_W-1:0] rank_3;
   logic [LANES-1:0][INDEX_W-1:0] index_3;
-  logic signed [LANES-1:0][E_W-1:0] residual;
+  logic signed [LANES-1:0][RX_W-1:0] rx;
+  logic signed [LANES-1:0][B_W-1:0] b_3;
   logic [LANES-1:0][MET_W-1:0] pm_3;
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
+      rx[lane] <= ($signed(rx_high[lane]) <<< LOW_W) + $signed(rx_low[lane]);
+    end
+    valid_3 <= valid_2;
+    position_3 <= position_2;
+    rank_3 <= rank_2;
+    index_3 <= index_2;
+    b_3 <= b_2;
+    pm_3 <= pm_2;
+  end
+
+  // Residual
+  logic [LANES-1:0] valid_4;
+  logic [LANES-1:0][POS_W-1:0] position_4;
+  logic [LANES-1:0][RANK_W-1:0] rank_4;
+  logic [LANES-1:0][INDEX_W-1:0] index_4;
+  logic signed [LANES-1:0][E_W-1:0] residual;
+  logic [LANES-1:0][MET_W-1:0] pm_4;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       logic signed [RX_W+1:0] wide;
-      wide = (RX_W + 2)'($signed(b_2[lane])) - (RX_W + 2)'($signed(rx[lane]));
+      wide = (RX_W + 2)'($signed(b_3[lane])) - (RX_W + 2)'($signed(rx[lane]));
       if (wide > E_HIGH) begin
         residual[lane] <= E_W'(E_HIGH);
       end else if (wide < E_LOW) begin
@@ -198,25 +223,6 @@ module tdm_search_expand #(
         residual[lane] <= E_W'(wide);
       end
     end
-    valid_3 <= valid_2;
-    position_3 <= position_2;
-    rank_3 <= rank_2;
-    index_3 <= index_2;
-    pm_3 <= pm_2;
-  end
-
-  // Square
-  logic [LANES-1:0] valid_4;
-  logic [LANES-1:0][POS_W-1:0] position_4;
-  logic [LANES-1:0][RANK_W-1:0] rank_4;
-  logic [LANES-1:0][INDEX_W-1:0] index_4;
-  logic [LANES-1:0][SQ_W-1:0] square;
-  logic [LANES-1:0][MET_W-1:0] pm_4;
-
-  always_ff @(posedge clk) begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      square[lane] <= SQ_W'($signed(residual[lane]) * $signed(residual[lane]));
-    end
     valid_4 <= valid_3;
     position_4 <= position_3;
     rank_4 <= rank_3;
@@ -224,15 +230,63 @@ module tdm_search_expand #(
     pm_4 <= pm_3;
   end
 
+  // Square partial products, split at bit HALF_W of the residual
+  logic [LANES-1:0] valid_5;
+  logic [LANES-1:0][POS_W-1:0] position_5;
+  logic [LANES-1:0][RANK_W-1:0] rank_5;
+  logic [LANES-1:0][INDEX_W-1:0] index_5;
+  logic signed [LANES-1:0][E_W-1:0] square_high;
+  logic signed [LANES-1:0][E_W:0] square_cross;
+  logic [LANES-1:0][E_W-1:0] square_low;
+  logic [LANES-1:0][MET_W-1:0] pm_5;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      logic signed [HALF_W-1:0] high;
+      logic [HALF_W-1:0] low;
+      high = residual[lane][E_W-1:HALF_W];
+      low = residual[lane][HALF_W-1:0];
+      square_high[lane] <= high * high;
+      square_cross[lane] <= (E_W + 1)'(high * $signed({1'b0, low})) <<< 1;
+      square_low[lane] <= low * low;
+    end
+    valid_5 <= valid_4;
+    position_5 <= position_4;
+    rank_5 <= rank_4;
+    index_5 <= index_4;
+    pm_5 <= pm_4;
+  end
+
+  // Square
+  logic [LANES-1:0] valid_6;
+  logic [LANES-1:0][POS_W-1:0] position_6;
+  logic [LANES-1:0][RANK_W-1:0] rank_6;
+  logic [LANES-1:0][INDEX_W-1:0] index_6;
+  logic [LANES-1:0][SQ_W-1:0] square;
+  logic [LANES-1:0][MET_W-1:0] pm_6;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      square[lane] <= SQ_W'((SQ_W'($signed(square_high[lane])) <<< E_W)
+                          + (SQ_W'($signed(square_cross[lane])) <<< HALF_W)
+                          + SQ_W'(square_low[lane]));
+    end
+    valid_6 <= valid_5;
+    position_6 <= position_5;
+    rank_6 <= rank_5;
+    index_6 <= index_5;
+    pm_6 <= pm_5;
+  end
+
   // Path metric and key, invalid lanes sort last
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       logic [SQ_W:0] sum;
       logic [MET_W-1:0] metric;
-      sum = (SQ_W + 1)'(pm_4[lane]) + (SQ_W + 1)'(square[lane] >> 4);
+      sum = (SQ_W + 1)'(pm_6[lane]) + (SQ_W + 1)'(square[lane] >> 4);
       metric = (sum > MET_HIGH) ? '1 : MET_W'(sum);
-      if (valid_4[lane]) begin
-        out_elems[lane] <= {1'b0, metric, position_4[lane], index_4[lane], rank_4[lane]};
+      if (valid_6[lane]) begin
+        out_elems[lane] <= {1'b0, metric, position_6[lane], index_6[lane], rank_6[lane]};
       end else begin
         out_elems[lane] <= '1;
       end
