@@ -43,8 +43,12 @@ module tdm_search_centre #(
   localparam int unsigned SHIFTED_W = CEN_PROD_W + LEFT_MAX;
   localparam int unsigned CEN_W = 18;
   localparam int unsigned SHIFT_SUM_W = RCP_SHIFT_W + 2;
-  // Stages: operands, products, adder tree, cancel, centre product, shift, round, integer
-  localparam int unsigned STAGES = TREE_DEPTH + 7;
+  localparam int unsigned SYM_LOW_W = 5;
+  localparam int unsigned MANT_LOW_W = RCP_MANT_W / 2;
+  localparam int unsigned PART_W = B_W + MANT_LOW_W + 1;
+  // Stages: operands, partial products, products, adder tree, cancel, centre partial products,
+  // centre product, shift, round, integer
+  localparam int unsigned STAGES = TREE_DEPTH + 9;
 
   typedef logic signed [LANES-1:0][TREE_N-1:0][SUM_W-1:0] tree_t;
 
@@ -79,8 +83,8 @@ module tdm_search_centre #(
   logic [STAGES:0][SLOT_W-1:0] slot;
   logic [STAGES:0][LANES-1:0] lane_valid;
   logic [STAGES:0][LANES-1:0][INDEX_W-1:0] index;
-  logic signed [TREE_DEPTH+1:0][VAL_W-1:0] yred;
-  tdm_rcp_t [TREE_DEPTH+3:0] rcp;
+  logic signed [TREE_DEPTH+2:0][VAL_W-1:0] yred;
+  tdm_rcp_t [TREE_DEPTH+4:0] rcp;
 
   assign valid[0] = in_valid;
   assign last[0] = in_last;
@@ -114,21 +118,40 @@ module tdm_search_centre #(
     rcp[0] <= in_rcp;
   end
 
+  // Interference partial products, split at bit SYM_LOW_W of the symbol
+  logic signed [LANES-1:0][TREE_N-1:0][PROD_W-1:0] part_high;
+  logic signed [LANES-1:0][TREE_N-1:0][PROD_W-1:0] part_low;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned level = 0; level < TREE_N; level++) begin
+        if (level > LEVEL && level < LEVELS) begin
+          part_high[lane][level] <= PROD_W'($signed(row_q[level])
+                                          * $signed(sym_q[lane][level][SYM_W-1:SYM_LOW_W]));
+          part_low[lane][level] <= PROD_W'($signed(row_q[level])
+                                         * $signed({1'b0, sym_q[lane][level][SYM_LOW_W-1:0]}));
+        end else begin
+          part_high[lane][level] <= '0;
+          part_low[lane][level] <= '0;
+        end
+      end
+    end
+    yred[1] <= yred[0];
+    rcp[1] <= rcp[0];
+  end
+
   // Interference products of the decided levels
   tree_t tree[TREE_DEPTH+1];
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned level = 0; level < TREE_N; level++) begin
-        if (level > LEVEL && level < LEVELS) begin
-          tree[0][lane][level] <= SUM_W'($signed(row_q[level])) * SUM_W'($signed(sym_q[lane][level]));
-        end else begin
-          tree[0][lane][level] <= '0;
-        end
+        tree[0][lane][level] <= (SUM_W'($signed(part_high[lane][level])) <<< SYM_LOW_W)
+                              + SUM_W'($signed(part_low[lane][level]));
       end
     end
-    yred[1] <= yred[0];
-    rcp[1] <= rcp[0];
+    yred[2] <= yred[1];
+    rcp[2] <= rcp[1];
   end
 
   // Adder tree, one level per stage
@@ -143,8 +166,8 @@ module tdm_search_centre #(
           end
         end
       end
-      yred[depth+2] <= yred[depth+1];
-      rcp[depth+2] <= rcp[depth+1];
+      yred[depth+3] <= yred[depth+2];
+      rcp[depth+3] <= rcp[depth+2];
     end
   end
 
@@ -153,47 +176,66 @@ module tdm_search_centre #(
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      b[lane] <= sat_b((SUM_W + 1)'($signed(yred[TREE_DEPTH+1]))
+      b[lane] <= sat_b((SUM_W + 1)'($signed(yred[TREE_DEPTH+2]))
                      - (SUM_W + 1)'($signed(tree[TREE_DEPTH][lane][0])));
     end
-    rcp[TREE_DEPTH+2] <= rcp[TREE_DEPTH+1];
-  end
-
-  // Centre product
-  logic signed [LANES-1:0][B_W-1:0] b_hold[3];
-  logic signed [LANES-1:0][CEN_PROD_W-1:0] product;
-
-  always_ff @(posedge clk) begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      product[lane] <= $signed(b[lane]) * $signed({1'b0, rcp[TREE_DEPTH+2].mant});
-    end
-    b_hold[0] <= b;
     rcp[TREE_DEPTH+3] <= rcp[TREE_DEPTH+2];
   end
 
-  // Shift by 19 + rcp.shift, keeping one bit for the rounding
-  logic signed [SHIFT_SUM_W-1:0] amount;
-  logic signed [LANES-1:0][SHIFTED_W-1:0] shifted;
-  logic round_up;
-
-  assign amount = SHIFT_SUM_W'(19) + SHIFT_SUM_W'(rcp[TREE_DEPTH+3].shift);
-
-  logic [SHIFT_SUM_W-1:0] left;
-  logic [SHIFT_SUM_W-1:0] right;
-
-  assign left = (-amount > $signed(SHIFT_SUM_W'(LEFT_MAX))) ? SHIFT_SUM_W'(LEFT_MAX) : -amount;
-  assign right = (amount - 1 > $signed(SHIFT_SUM_W'(RIGHT_MAX))) ? SHIFT_SUM_W'(RIGHT_MAX) : amount - 1;
+  // Centre partial products, split at bit MANT_LOW_W of the mantissa
+  logic signed [LANES-1:0][B_W-1:0] b_hold[4];
+  logic signed [LANES-1:0][PART_W-1:0] centre_high;
+  logic signed [LANES-1:0][PART_W-1:0] centre_low;
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      if (amount <= 0) begin
+      centre_high[lane] <= $signed(b[lane])
+                         * $signed({1'b0, rcp[TREE_DEPTH+3].mant[RCP_MANT_W-1:MANT_LOW_W]});
+      centre_low[lane] <= $signed(b[lane]) * $signed({1'b0, rcp[TREE_DEPTH+3].mant[MANT_LOW_W-1:0]});
+    end
+    b_hold[0] <= b;
+    rcp[TREE_DEPTH+4] <= rcp[TREE_DEPTH+3];
+  end
+
+  // Centre product, and the shift by 19 + rcp.shift clamped both ways
+  logic signed [LANES-1:0][CEN_PROD_W-1:0] product;
+  logic signed [SHIFT_SUM_W-1:0] amount;
+  logic [SHIFT_SUM_W-1:0] left_next;
+  logic [SHIFT_SUM_W-1:0] right_next;
+  logic [SHIFT_SUM_W-1:0] left;
+  logic [SHIFT_SUM_W-1:0] right;
+  logic shift_left;
+
+  assign amount = SHIFT_SUM_W'(19) + SHIFT_SUM_W'(rcp[TREE_DEPTH+4].shift);
+  assign left_next = (-amount > $signed(SHIFT_SUM_W'(LEFT_MAX))) ? SHIFT_SUM_W'(LEFT_MAX) : -amount;
+  assign right_next = (amount - 1 > $signed(SHIFT_SUM_W'(RIGHT_MAX))) ? SHIFT_SUM_W'(RIGHT_MAX)
+                                                                       : amount - 1;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      product[lane] <= (CEN_PROD_W'($signed(centre_high[lane])) <<< MANT_LOW_W)
+                     + CEN_PROD_W'($signed(centre_low[lane]));
+    end
+    left <= left_next;
+    right <= right_next;
+    shift_left <= (amount <= 0);
+    b_hold[1] <= b_hold[0];
+  end
+
+  // Shift, keeping one bit for the rounding
+  logic signed [LANES-1:0][SHIFTED_W-1:0] shifted;
+  logic round_up;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (shift_left) begin
         shifted[lane] <= SHIFTED_W'($signed(product[lane])) <<< left;
       end else begin
         shifted[lane] <= SHIFTED_W'($signed(product[lane])) >>> right;
       end
     end
-    round_up <= amount > 0;
-    b_hold[1] <= b_hold[0];
+    round_up <= !shift_left;
+    b_hold[2] <= b_hold[1];
   end
 
   // Round half up and saturate
@@ -204,7 +246,7 @@ module tdm_search_centre #(
       centre[lane] <= round_up ? sat_centre(($signed(shifted[lane]) + 1) >>> 1)
                                : sat_centre(shifted[lane]);
     end
-    b_hold[2] <= b_hold[1];
+    b_hold[3] <= b_hold[2];
   end
 
   // Nearest integer and direction, ties up
@@ -221,7 +263,7 @@ module tdm_search_centre #(
       out_x0[lane] <= X0_W'($signed(biased[lane]) >>> 8);
       out_dir[lane] <= biased[lane][7];
     end
-    out_b <= b_hold[2];
+    out_b <= b_hold[3];
   end
 
   assign out_valid = valid[STAGES];
