@@ -17,7 +17,10 @@ module tdm_search_stage_checker
   input logic                         result_in_ready,
   input logic [3:0]                   result_count,
   input logic [3:0]                   gather_count,
-  input logic                         gather_work
+  input logic                         gather_work,
+  input logic                         release_valid,
+  input logic                         release_bank,
+  input logic [1:0][5:0]              last_inside
 );
 
   // Work and held tokens use a loaded bank
@@ -52,6 +55,11 @@ module tdm_search_stage_checker
     gather_work |-> result_count != '0 && gather_count != '0)
   else $error("gather without a final list");
 
+  // Every release matches a last token counted in at its start
+  a_release_counted : assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid |-> last_inside[release_bank] != '0)
+  else $error("bank %0d released with no last token inside", release_bank);
+
 endmodule
 
 bind tdm_search_stage tdm_search_stage_checker u_search_stage_checker (
@@ -69,5 +77,8 @@ bind tdm_search_stage tdm_search_stage_checker u_search_stage_checker (
   .result_in_ready(result_in_ready),
   .result_count(result_count),
   .gather_count(gather_count),
-  .gather_work(gather_work)
+  .gather_work(gather_work),
+  .release_valid(out_last_leaves),
+  .release_bank(out_tok.flags.bank),
+  .last_inside(last_inside)
 );

@@ -60,6 +60,7 @@ module tdm_search_stage #(
 
   typedef struct packed {
     logic work;
+    logic holds_bank;
     tdm_tok_t tok;
   } ctx_t;
 
@@ -110,7 +111,7 @@ module tdm_search_stage #(
   logic used;
   logic root;
   logic needs_bank;
-  logic out_needs_bank;
+  logic out_holds_bank;
   logic bank_ok;
   logic erase_now;
   logic work;
@@ -132,9 +133,9 @@ module tdm_search_stage #(
   assign two_l = top_levels(in_tok.job.layers);
   assign used = 5'(LEVEL) < two_l;
   assign root = 5'(LEVEL + 1) == two_l;
-  // A token of a PRB with state uses its bank, erased or not, unless its job has ended
+  // A token of a PRB with state uses its bank, erased or not, unless its job has ended. The
+  // decision is taken once, at the input, and travels with the token to its release.
   assign needs_bank = !in_tok.flags.no_state && !ended[in_tok.job.seq];
-  assign out_needs_bank = !out_tok.flags.no_state && !ended[out_tok.job.seq];
   assign bank_ok = !needs_bank || bank_valid[in_tok.flags.bank];
   assign erase_now = !needs_bank || bank_erase[in_tok.flags.bank];
   assign work = needs_bank && !bank_erase[in_tok.flags.bank] && !in_tok.flags.erased
@@ -201,13 +202,15 @@ module tdm_search_stage #(
     end
   end
 
-  // Bank valid bits drop when the PRB's last token enters and the bank frees once it has left
+  // Bank valid bits drop when the PRB's last token starts and the bank frees once it has left.
+  // An abort clears the valid bits only. A last token already inside keeps its bank until it
+  // leaves, because it was counted with the decision that it carries.
   logic out_last_leaves;
 
-  assign out_last_leaves = out_valid && out_ready && out_tok.flags.last_of_prb && out_needs_bank;
+  assign out_last_leaves = out_valid && out_ready && out_tok.flags.last_of_prb && out_holds_bank;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
+    if (!rst_n) begin
       bank_valid <= '0;
       bank_erase <= '0;
       last_inside <= '0;
@@ -215,9 +218,12 @@ module tdm_search_stage #(
       for (int unsigned bank = 0; bank < 2; bank++) begin
         logic enters;
         logic leaves;
-        enters = pop && in_tok.flags.last_of_prb && needs_bank && (in_tok.flags.bank == 1'(bank));
+        enters = start && in_tok.flags.last_of_prb && needs_bank && (in_tok.flags.bank == 1'(bank));
         leaves = out_last_leaves && (out_tok.flags.bank == 1'(bank));
-        if (load_set_valid && load_here && (load_bank == 1'(bank))) begin
+        if (abort) begin
+          bank_valid[bank] <= 1'b0;
+          bank_erase[bank] <= 1'b0;
+        end else if (load_set_valid && load_here && (load_bank == 1'(bank))) begin
           bank_valid[bank] <= 1'b1;
           bank_erase[bank] <= load_set_erase;
         end else if (enters) begin
@@ -239,6 +245,7 @@ module tdm_search_stage #(
   ctx_t ctx_out;
 
   assign ctx_in.work = work;
+  assign ctx_in.holds_bank = needs_bank;
   assign ctx_in.tok = ctx_tok;
 
   tdm_search_ctx #(
@@ -604,6 +611,7 @@ module tdm_search_stage #(
   always_ff @(posedge clk) begin
     if (gather_go) begin
       out_tok <= gathered;
+      out_holds_bank <= ctx_out.holds_bank;
     end
   end
 
