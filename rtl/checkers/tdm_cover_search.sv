@@ -30,7 +30,7 @@ endmodule
 bind tdm_search_count tdm_cover_search u_cover_search (
   .clk        (clk),
   .rst_n      (rst_n),
-  .valid      (valid[3]),
+  .valid      (valid[5]),
   .adaptive   (adaptive[2]),
   .root       (root[2]),
   .survivors  (survivors[2]),

@@ -34,7 +34,8 @@ module tdm_search_count #(
   localparam int unsigned RHS_W = MET_W + FACTOR_W;
   localparam int unsigned THR_W = RHS_W + 3;
   localparam int unsigned LHS_W = MET_W + LAYER_W;
-  localparam int unsigned STAGES = 8;
+  localparam int unsigned FACTOR_LOW_W = 7;
+  localparam int unsigned STAGES = 9;
   localparam logic [FACTOR_W-1:0] LEVEL_FACTOR = FACTOR_W'(LEVEL + 2);
 
   typedef logic [M_W-1:0] count_t;
@@ -42,11 +43,11 @@ module tdm_search_count #(
   // Sideband
   logic [STAGES:0] valid;
   logic [STAGES:0][SLOT_W-1:0] slot;
-  logic [3:0][M_W-1:0] survivors;
-  logic [3:0][M_W-1:0] children;
-  logic [3:0][M_W-1:0] m;
-  logic [3:0] adaptive;
-  logic [3:0] root;
+  logic [2:0][M_W-1:0] survivors;
+  logic [2:0][M_W-1:0] children;
+  logic [2:0][M_W-1:0] m;
+  logic [2:0] adaptive;
+  logic [2:0] root;
 
   assign valid[0] = in_valid;
   assign slot[0] = in_slot;
@@ -59,30 +60,56 @@ module tdm_search_count #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    slot[STAGES:1] <= slot[STAGES-1:0];
-    survivors <= {survivors[2:0], in_survivors};
-    children <= {children[2:0], in_children};
-    m <= {m[2:0], in_m};
-    adaptive <= {adaptive[2:0], in_adaptive};
-    root <= {root[2:0], in_root};
-  end
-
-  // Threshold operands
+  // Operands
   logic [M_MAX-1:0][MET_W-1:0] pm;
   logic [MET_W-1:0] pm_first;
   logic [M_MAX-1:0][LAYER_W-1:0] layers;
   logic [FACTOR_W-1:0] factor;
+  logic [1:0][M_W-1:0] lead_survivors;
+  logic [1:0][M_W-1:0] lead_children;
+  logic [1:0][M_W-1:0] lead_m;
+  logic [1:0] lead_adaptive;
+  logic [1:0] lead_root;
 
-  // The input path metrics fan out across the whole stage, so the multipliers take their own
-  // copies, one per survivor, and the first one again for the right-hand side.
+  // Synthesis merges equal registers, so every survivor takes a copy of the layer count that is
+  // zero past the survivors. Such a survivor gets no children whatever its compare gives.
   always_ff @(posedge clk) begin
     pm <= in_pm;
     pm_first <= in_pm[0];
     for (int unsigned index = 0; index < M_MAX; index++) begin
-      layers[index] <= in_layers;
+      layers[index] <= (index == 0 || M_W'(index) < in_survivors) ? in_layers : '0;
     end
     factor <= LEVEL_FACTOR * FACTOR_W'(in_c_eff);
+  end
+
+  always_ff @(posedge clk) begin
+    slot[STAGES:1] <= slot[STAGES-1:0];
+    lead_survivors <= {lead_survivors[0], in_survivors};
+    lead_children <= {lead_children[0], in_children};
+    lead_m <= {lead_m[0], in_m};
+    lead_adaptive <= {lead_adaptive[0], in_adaptive};
+    lead_root <= {lead_root[0], in_root};
+    survivors <= {survivors[1:0], lead_survivors[1]};
+    children <= {children[1:0], lead_children[1]};
+    m <= {m[1:0], lead_m[1]};
+    adaptive <= {adaptive[1:0], lead_adaptive[1]};
+    root <= {root[1:0], lead_root[1]};
+  end
+
+  // Partial products of both sides, split at bit 2 of the layer count and bit FACTOR_LOW_W of
+  // the factor
+  logic [M_MAX-1:0][LHS_W-1:0] lhs_low;
+  logic [M_MAX-1:0][LHS_W-1:0] lhs_high;
+  logic [RHS_W-1:0] rhs_low;
+  logic [RHS_W-1:0] rhs_high;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < M_MAX; index++) begin
+      lhs_low[index] <= LHS_W'(pm[index]) * LHS_W'(layers[index][1:0]);
+      lhs_high[index] <= LHS_W'(pm[index]) * LHS_W'(layers[index][LAYER_W-1:2]);
+    end
+    rhs_low <= RHS_W'(pm_first) * RHS_W'(factor[FACTOR_LOW_W-1:0]);
+    rhs_high <= RHS_W'(pm_first) * RHS_W'(factor[FACTOR_W-1:FACTOR_LOW_W]);
   end
 
   // Both sides of the threshold test, 16 * 2L * pm_l against (i + 2) * c_eff * pm_0
@@ -91,9 +118,9 @@ module tdm_search_count #(
 
   always_ff @(posedge clk) begin
     for (int unsigned index = 0; index < M_MAX; index++) begin
-      lhs[index] <= LHS_W'(pm[index]) * LHS_W'(layers[index]);
+      lhs[index] <= lhs_low[index] + (lhs_high[index] << 2);
     end
-    rhs <= RHS_W'(pm_first) * RHS_W'(factor);
+    rhs <= rhs_low + (rhs_high << FACTOR_LOW_W);
   end
 
   // Thresholds k times the unit, k = 1 .. 7
@@ -119,7 +146,7 @@ module tdm_search_count #(
   always_ff @(posedge clk) begin
     for (int unsigned index = 0; index < M_MAX; index++) begin
       for (int unsigned k = 1; k < ROWS; k++) begin
-        above[index][k] <= (scaled[index] > threshold[k]) && (k < children[2]);
+        above[index][k] <= (scaled[index] > threshold[k]) && (k < children[1]);
       end
     end
   end
@@ -129,14 +156,14 @@ module tdm_search_count #(
 
   always_ff @(posedge clk) begin
     for (int unsigned index = 0; index < M_MAX; index++) begin
-      if (root[3]) begin
-        count[index] <= (index == 0) ? m[3] : '0;
-      end else if (index >= survivors[3]) begin
+      if (root[2]) begin
+        count[index] <= (index == 0) ? m[2] : '0;
+      end else if (index >= survivors[2]) begin
         count[index] <= '0;
-      end else if (adaptive[3]) begin
-        count[index] <= children[3] - M_W'($countones(above[index]));
+      end else if (adaptive[2]) begin
+        count[index] <= children[2] - M_W'($countones(above[index]));
       end else begin
-        count[index] <= children[3];
+        count[index] <= children[2];
       end
     end
   end
