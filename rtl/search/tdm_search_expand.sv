@@ -36,7 +36,7 @@ module tdm_search_expand #(
   localparam int unsigned SQ_W = 2 * E_W;
   localparam int unsigned LOW_W = 5;
   localparam int unsigned HALF_W = E_W / 2;
-  localparam int unsigned STAGES = 8;
+  localparam int unsigned STAGES = 9;
 
   typedef struct packed {
     logic signed [M_MAX-1:0][B_W-1:0] b;
@@ -265,11 +265,11 @@ module tdm_search_expand #(
   logic [LANES-1:0][SQ_W-1:0] square;
   logic [LANES-1:0][MET_W-1:0] pm_6;
 
+  // The high and low squares do not overlap, so one add places the cross term
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      square[lane] <= SQ_W'((SQ_W'($signed(square_high[lane])) <<< E_W)
-                          + (SQ_W'($signed(square_cross[lane])) <<< HALF_W)
-                          + SQ_W'(square_low[lane]));
+      square[lane] <= {square_high[lane], square_low[lane]}
+                    + (SQ_W'($signed(square_cross[lane])) << HALF_W);
     end
     valid_6 <= valid_5;
     position_6 <= position_5;
@@ -278,15 +278,30 @@ module tdm_search_expand #(
     pm_6 <= pm_5;
   end
 
-  // Path metric and key, invalid lanes sort last
+  // Path metric
+  logic [LANES-1:0] valid_7;
+  logic [LANES-1:0][POS_W-1:0] position_7;
+  logic [LANES-1:0][RANK_W-1:0] rank_7;
+  logic [LANES-1:0][INDEX_W-1:0] index_7;
+  logic [LANES-1:0][SQ_W:0] sum;
+
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      logic [SQ_W:0] sum;
+      sum[lane] <= (SQ_W + 1)'(pm_6[lane]) + (SQ_W + 1)'(square[lane] >> 4);
+    end
+    valid_7 <= valid_6;
+    position_7 <= position_6;
+    rank_7 <= rank_6;
+    index_7 <= index_6;
+  end
+
+  // Saturate and form the key, invalid lanes sort last
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       logic [MET_W-1:0] metric;
-      sum = (SQ_W + 1)'(pm_6[lane]) + (SQ_W + 1)'(square[lane] >> 4);
-      metric = (sum > MET_HIGH) ? '1 : MET_W'(sum);
-      if (valid_6[lane]) begin
-        out_elems[lane] <= {1'b0, metric, position_6[lane], index_6[lane], rank_6[lane]};
+      metric = (sum[lane] > MET_HIGH) ? '1 : MET_W'(sum[lane]);
+      if (valid_7[lane]) begin
+        out_elems[lane] <= {1'b0, metric, position_7[lane], index_7[lane], rank_7[lane]};
       end else begin
         out_elems[lane] <= '1;
       end
