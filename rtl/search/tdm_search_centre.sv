@@ -154,13 +154,16 @@ module tdm_search_centre #(
     rcp[2] <= rcp[1];
   end
 
-  // Adder tree, one level per stage
+  // Adder tree, one level per stage, each add only as wide as its sum can grow
   for (genvar depth = 0; depth < TREE_DEPTH; depth++) begin : g_tree
+    localparam int unsigned ADD_W = PROD_W + depth + 1;
+
     always_ff @(posedge clk) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         for (int unsigned term = 0; term < TREE_N; term++) begin
           if (term < (TREE_N >> (depth + 1))) begin
-            tree[depth+1][lane][term] <= tree[depth][lane][2*term] + tree[depth][lane][2*term+1];
+            tree[depth+1][lane][term] <= SUM_W'($signed(ADD_W'(tree[depth][lane][2*term])
+                                                      + ADD_W'(tree[depth][lane][2*term+1])));
           end else begin
             tree[depth+1][lane][term] <= '0;
           end
