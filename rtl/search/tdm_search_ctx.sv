@@ -20,15 +20,19 @@ module tdm_search_ctx #(
   logic [PTR_W-1:0] read_ptr;
   logic [COUNT_W-1:0] stored;
   logic head_valid;
+  logic refill;
   logic read;
   logic write;
   logic pop;
 
-  // The head is the RAM's read register, so a read refills it in the cycle it is taken
+  // The head is the RAM's read register. An empty head is refilled first. A head that is taken
+  // is refilled in the same cycle unless a write wants the port, then one cycle later, so that
+  // a token that arrives as another leaves is not held back.
   assign pop = head_valid && out_ready;
-  assign read = (stored != '0) && (!head_valid || out_ready);
-  assign in_ready = !read && (stored != COUNT_W'(DEPTH));
+  assign refill = (stored != '0) && !head_valid;
+  assign in_ready = !refill && (stored != COUNT_W'(DEPTH));
   assign write = in_valid && in_ready;
+  assign read = refill || ((stored != '0) && pop && !write);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
