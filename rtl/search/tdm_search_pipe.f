@@ -6,5 +6,6 @@ rtl/search/tdm_search_centre.sv
 rtl/search/tdm_search_count.sv
 rtl/search/tdm_search_expand.sv
 rtl/search/tdm_search_ctx.sv
+rtl/search/tdm_search_gather.sv
 rtl/search/tdm_search_stage.sv
 rtl/search/tdm_search_pipe.sv

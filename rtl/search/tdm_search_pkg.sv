@@ -8,6 +8,13 @@ package tdm_search_pkg;
   localparam logic signed [X0_W+1:0] SYM_HIGH = (X0_W + 2)'(2 ** (tdm_pkg::SYM_W - 1) - 1);
   localparam logic signed [X0_W+1:0] SYM_LOW = -(X0_W + 2)'(2 ** (tdm_pkg::SYM_W - 1));
 
+  // Levels in use, 2L, clipped to the instance
+  function automatic logic [4:0] top_levels(logic [tdm_pkg::LAYER_W-1:0] layers, logic [4:0] levels);
+    logic [5:0] doubled;
+    doubled = 6'(layers) << 1;
+    return (doubled > 6'(levels)) ? levels : 5'(doubled);
+  endfunction
+
   // Schnorr-Euchner offset of child rank t: 0, +1, -1, +2, -2 ... toward dir first
   function automatic logic signed [3:0] child_offset(logic [RANK_W-1:0] rank, logic dir);
     logic [3:0] half;

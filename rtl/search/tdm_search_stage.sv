@@ -51,25 +51,10 @@ module tdm_search_stage #(
   typedef logic [M_MAX-1:0][ELEM_W-1:0] list_t;
 
   typedef struct packed {
-    logic signed [M_MAX-1:0][X0_W-1:0] x0;
-    logic [M_MAX-1:0] dir;
-    logic [CAND_W-1:0] evaluated;
-    logic cut;
-    logic [M_W-1:0] m;
-  } gather_t;
-
-  typedef struct packed {
     logic work;
     logic holds_bank;
     tdm_tok_t tok;
   } ctx_t;
-
-  // Levels in use, 2L, clipped to the instance
-  function automatic logic [4:0] top_levels(logic [LAYER_W-1:0] layers);
-    logic [5:0] doubled;
-    doubled = 6'(layers) << 1;
-    return (doubled > 6'(LEVELS)) ? 5'(LEVELS) : 5'(doubled);
-  endfunction
 
   // Coefficient banks
   tdm_cval_t [1:0][COLS-1:0] bank_row;
@@ -128,9 +113,8 @@ module tdm_search_stage #(
   logic start;
   logic issue;
   logic pop;
-  tdm_tok_t ctx_tok;
 
-  assign two_l = top_levels(in_tok.job.layers);
+  assign two_l = top_levels(in_tok.job.layers, 5'(LEVELS));
   assign used = 5'(LEVEL) < two_l;
   assign root = 5'(LEVEL + 1) == two_l;
   // A token of a PRB with state uses its bank, erased or not, unless its job has ended. The
@@ -195,13 +179,6 @@ module tdm_search_stage #(
     end
   end
 
-  always_comb begin
-    ctx_tok = in_tok;
-    if (erase_now) begin
-      ctx_tok.flags.erased = 1'b1;
-    end
-  end
-
   // Bank valid bits drop when the PRB's last token starts and the bank frees once it has left.
   // An abort clears the valid bits only. A last token already inside keeps its bank until it
   // leaves, because it was counted with the decision that it carries.
@@ -243,6 +220,15 @@ module tdm_search_stage #(
   logic ctx_out_ready;
   ctx_t ctx_in;
   ctx_t ctx_out;
+
+  tdm_tok_t ctx_tok;
+
+  always_comb begin
+    ctx_tok = in_tok;
+    if (erase_now) begin
+      ctx_tok.flags.erased = 1'b1;
+    end
+  end
 
   assign ctx_in.work = work;
   assign ctx_in.holds_bank = needs_bank;
@@ -448,9 +434,7 @@ module tdm_search_stage #(
 
   // Enumerator start, limited by the room left in the result queue
   logic expand_can_start;
-  logic gather_work;
   logic gather_in_ready;
-  gather_t gather_in;
 
   // An RE holds a gather entry from its start to its output, so a free entry also
   // guarantees room for its final list in the result queue
@@ -497,6 +481,7 @@ module tdm_search_stage #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic list_last;
   logic result_in_ready;
+  logic gather_work;
   logic [$clog2(RES_DEPTH+1)-1:0] result_count;
   logic [$clog2(RES_DEPTH+1)-1:0] gather_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -515,104 +500,37 @@ module tdm_search_stage #(
     .out_elems(list_elems)
   );
 
-  // Final lists and the parent data of each RE, in RE order
-  logic result_valid;
-  list_t result;
-  logic gather_valid;
-  gather_t gather_info;
-
-  tdm_fifo #(
-    .T(list_t),
-    .DEPTH(RES_DEPTH)
-  ) u_result (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(list_valid),
-    .in_ready(result_in_ready),
-    .in_data(list_elems),
-    .out_valid(result_valid),
-    .out_ready(gather_work),
-    .out_data(result),
-    .count(result_count)
-  );
-
-  assign gather_in.x0 = slot_x0[enum_ptr];
-  assign gather_in.dir = slot_dir[enum_ptr];
-  assign gather_in.evaluated = slot_evaluated[enum_ptr];
-  assign gather_in.cut = slot_cut[enum_ptr];
-  assign gather_in.m = slot_m[enum_ptr];
-
-  tdm_fifo #(
-    .T(gather_t),
-    .DEPTH(RES_DEPTH)
+  // Survivor gather and output
+  tdm_search_gather #(
+    .LEVEL(LEVEL),
+    .LEVELS(LEVELS),
+    .M_MAX(M_MAX),
+    .RES_DEPTH(RES_DEPTH)
   ) u_gather (
     .clk(clk),
     .rst_n(rst_n),
-    .in_valid(enum_start),
-    .in_ready(gather_in_ready),
-    .in_data(gather_in),
-    .out_valid(gather_valid),
-    .out_ready(gather_work),
-    .out_data(gather_info),
-    .count(gather_count)
+    .list_valid(list_valid),
+    .list_ready(result_in_ready),
+    .list_elems(list_elems),
+    .parents_valid(enum_start),
+    .parents_ready(gather_in_ready),
+    .parents_x0(slot_x0[enum_ptr]),
+    .parents_dir(slot_dir[enum_ptr]),
+    .parents_evaluated(slot_evaluated[enum_ptr]),
+    .parents_cut(slot_cut[enum_ptr]),
+    .parents_m(slot_m[enum_ptr]),
+    .ctx_valid(ctx_out_valid),
+    .ctx_ready(ctx_out_ready),
+    .ctx_work(ctx_out.work),
+    .ctx_holds_bank(ctx_out.holds_bank),
+    .ctx_tok(ctx_out.tok),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_tok(out_tok),
+    .out_holds_bank(out_holds_bank),
+    .head_load(gather_work),
+    .result_count(result_count),
+    .parents_count(gather_count)
   );
-
-  // Gather the survivors from the parent list
-  logic gather_go;
-  logic out_free;
-  logic [M_W-1:0] kept;
-  logic gather_root;
-  tdm_tok_t gathered;
-
-  assign out_free = !out_valid || out_ready;
-  assign gather_go = ctx_out_valid && out_free && (!ctx_out.work || (result_valid && gather_valid));
-  assign gather_work = gather_go && ctx_out.work;
-  assign ctx_out_ready = gather_go;
-  assign gather_root = (top_levels(ctx_out.tok.job.layers) == 5'(LEVEL + 1));
-  assign kept = (CAND_W'(gather_info.m) > gather_info.evaluated) ? M_W'(gather_info.evaluated)
-                                                                 : gather_info.m;
-
-  always_comb begin
-    logic [INDEX_W-1:0] parent;
-    logic [RANK_W-1:0] rank;
-    rank = '0;
-    parent = '0;
-    gathered = ctx_out.tok;
-    if (ctx_out.work) begin
-      gathered.count = kept;
-      gathered.flags.watchdog = ctx_out.tok.flags.watchdog || gather_info.cut;
-      for (int unsigned entry = 0; entry < MAX_M; entry++) begin
-        gathered.metric[entry] = '0;
-        gathered.sym[entry] = '0;
-        rank = '0;
-        parent = '0;
-        if (entry < M_MAX && M_W'(entry) < kept) begin
-          rank = result[entry][RANK_W-1:0];
-          parent = result[entry][RANK_W+:INDEX_W];
-          gathered.metric[entry] = result[entry][RANK_W+INDEX_W+POS_W+:MET_W];
-          for (int unsigned level = LEVEL + 1; level < NUM_LEVELS; level++) begin
-            gathered.sym[entry][level] = gather_root ? '0 : ctx_out.tok.sym[parent][level];
-          end
-          gathered.sym[entry][LEVEL] = child_symbol($signed(gather_info.x0[parent]), rank,
-                                                    gather_info.dir[parent]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid <= 1'b0;
-    end else if (out_free) begin
-      out_valid <= gather_go;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (gather_go) begin
-      out_tok <= gathered;
-      out_holds_bank <= ctx_out.holds_bank;
-    end
-  end
 
 endmodule
