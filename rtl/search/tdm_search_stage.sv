@@ -50,10 +50,24 @@ module tdm_search_stage #(
 
   typedef logic [M_MAX-1:0][ELEM_W-1:0] list_t;
 
+  // Levels of the symbols kept in the context queue, those above this stage
+  localparam int unsigned UPPER = NUM_LEVELS - 1 - LEVEL;
+  localparam int unsigned UPPER_W = (UPPER > 0) ? UPPER : 1;
+
+  // A token enters with zero symbols at this level and below, and a work token leaves with a
+  // new list, so neither the lower symbols nor the metrics are kept.
   typedef struct packed {
     logic work;
     logic holds_bank;
-    tdm_tok_t tok;
+    tdm_job_t job;
+    logic [PRB_W-1:0] prb;
+    logic [RE_IDX_W-1:0] re_idx;
+    tdm_re_flags_t flags;
+    tdm_prb_flags_t prb_flags;
+    logic [C_W-1:0] c_eff;
+    logic signed [NUM_LEVELS-1:0][VAL_W-1:0] yred;
+    logic [CNT_W-1:0] count;
+    logic signed [MAX_M-1:0][UPPER_W-1:0][SYM_W-1:0] sym;
   } ctx_t;
 
   // Coefficient banks
@@ -221,18 +235,46 @@ module tdm_search_stage #(
   ctx_t ctx_in;
   ctx_t ctx_out;
 
-  tdm_tok_t ctx_tok;
+  tdm_tok_t ctx_out_tok;
 
+  // Pack the token without its metrics and lower symbols
   always_comb begin
-    ctx_tok = in_tok;
-    if (erase_now) begin
-      ctx_tok.flags.erased = 1'b1;
+    ctx_in.work = work;
+    ctx_in.holds_bank = needs_bank;
+    ctx_in.job = in_tok.job;
+    ctx_in.prb = in_tok.prb;
+    ctx_in.re_idx = in_tok.re_idx;
+    ctx_in.flags = in_tok.flags;
+    ctx_in.flags.erased = in_tok.flags.erased || erase_now;
+    ctx_in.prb_flags = in_tok.prb_flags;
+    ctx_in.c_eff = in_tok.c_eff;
+    ctx_in.yred = in_tok.yred;
+    ctx_in.count = in_tok.count;
+    ctx_in.sym = '0;
+    for (int unsigned entry = 0; entry < MAX_M; entry++) begin
+      for (int unsigned level = LEVEL + 1; level < NUM_LEVELS; level++) begin
+        ctx_in.sym[entry][level-LEVEL-1] = in_tok.sym[entry][level];
+      end
     end
   end
 
-  assign ctx_in.work = work;
-  assign ctx_in.holds_bank = needs_bank;
-  assign ctx_in.tok = ctx_tok;
+  // Unpack it with zeros in their place
+  always_comb begin
+    ctx_out_tok = '0;
+    ctx_out_tok.job = ctx_out.job;
+    ctx_out_tok.prb = ctx_out.prb;
+    ctx_out_tok.re_idx = ctx_out.re_idx;
+    ctx_out_tok.flags = ctx_out.flags;
+    ctx_out_tok.prb_flags = ctx_out.prb_flags;
+    ctx_out_tok.c_eff = ctx_out.c_eff;
+    ctx_out_tok.yred = ctx_out.yred;
+    ctx_out_tok.count = ctx_out.count;
+    for (int unsigned entry = 0; entry < MAX_M; entry++) begin
+      for (int unsigned level = LEVEL + 1; level < NUM_LEVELS; level++) begin
+        ctx_out_tok.sym[entry][level] = ctx_out.sym[entry][level-LEVEL-1];
+      end
+    end
+  end
 
   tdm_search_ctx #(
     .WIDTH($bits(ctx_t)),
@@ -523,7 +565,7 @@ module tdm_search_stage #(
     .ctx_ready(ctx_out_ready),
     .ctx_work(ctx_out.work),
     .ctx_holds_bank(ctx_out.holds_bank),
-    .ctx_tok(ctx_out.tok),
+    .ctx_tok(ctx_out_tok),
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_tok(out_tok),
