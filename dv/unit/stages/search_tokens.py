@@ -196,3 +196,58 @@ def received(rng, state, H, job, ebn0_db, count):
     case = stimulus.transmit(rng, H, job, ebn0_db, count)
     _, y_red = bt.frontend_batch(state, case.y_q)
     return [list(np.asarray(row, dtype=np.int64)) for row in y_red]
+
+
+def saturation_hits(state, yred, job, c_eff, watchdog_limit):
+    """Saturations and clamps met by one RE in the model's search, by name.
+
+    The values before each saturation are formed again here from the numerics, and the
+    survivors of every level come from the model itself.
+    """
+    from tdm_model.fixed import rnd
+
+    hits = {}
+
+    def count(name, flags):
+        hits[name] = hits.get(name, 0) + int(np.count_nonzero(flags))
+
+    yred = np.asarray(yred, dtype=np.int64).reshape(1, NUM_LEVELS)
+    metrics = np.zeros((1, 1), dtype=np.int64)
+    symbols = np.zeros((1, 1, NUM_LEVELS), dtype=np.int64)
+    for level in range(2 * state.layers - 1, -1, -1):
+        j = level >> 1
+        r = int(state.R_red[j, j, 0])
+        mant, shift = (int(v) for v in state.rcp_red[j])
+        row = bt.real_row(state, level)
+
+        # Centre, its shift clamps and the nearest integer
+        b = yred[:, level, None] - np.einsum("k,nsk->ns", row, symbols)
+        count("b_high", b > (1 << 19) - 1)
+        count("b_low", b < -(1 << 19))
+        b = np.clip(b, -(1 << 19), (1 << 19) - 1)
+        amount = 19 + shift
+        count("shift_left_clamp", np.full(b.shape, amount < -18))
+        count("shift_right_clamp", np.full(b.shape, amount > 38))
+        cen = rnd(b * mant, amount)
+        count("centre_high", cen > (1 << 17) - 1)
+        count("centre_low", cen < -(1 << 17))
+        cen = np.clip(cen, -(1 << 17), (1 << 17) - 1)
+        x0 = (cen + (1 << 7)) >> 8
+        direction = np.where(cen - x0 * 256 >= 0, 1, -1)
+
+        # Children that the stage evaluates, and their symbols, errors and metrics
+        width = job.m if level == 2 * state.layers - 1 else job.children_max
+        offsets = bt.child_offsets(width)
+        x = x0[:, None, :] + direction[:, None, :] * offsets[None, :, None]
+        count("symbol_high", x > (1 << 9) - 1)
+        count("symbol_low", x < -(1 << 9))
+        x = np.clip(x, -(1 << 9), (1 << 9) - 1)
+        e = b[:, None, :] - r * x
+        count("error_high", e > (1 << 19) - 1)
+        count("error_low", e < -(1 << 19))
+        e = np.clip(e, -(1 << 19), (1 << 19) - 1)
+        count("metric_high", metrics[:, None, :] + ((e * e) >> 4) > (1 << 32) - 1)
+
+        metrics, symbols, _, _ = bt.stage_batch(level, metrics, symbols, yred, state, job,
+                                                np.array([c_eff]), watchdog_limit)
+    return hits

@@ -325,6 +325,61 @@ async def test_ties_and_halves(dut):
     await bench.run()
 
 
+def fixed_state(job, couplings, reciprocals):
+    """PRB state with the given entries of R and reciprocals, the rest zero."""
+    qr_state = bt.zero_state(job.layers, erased=0)
+    for (row, column), value in couplings.items():
+        qr_state.R[row, column] = value
+    for row, value in reciprocals.items():
+        qr_state.rcp[row] = value
+    return bt.lll(qr_state, job)
+
+
+SATURATIONS = ("b_high", "b_low", "shift_left_clamp", "shift_right_clamp", "centre_high",
+               "centre_low", "symbol_high", "symbol_low", "error_high", "error_low", "metric_high")
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_saturation(dut):
+    """Banks and targets that drive every saturation and shift clamp of the stages."""
+    Clock(dut.clk, 2, unit="ns").start()
+    rng = np.random.default_rng(61)
+    bench = Bench(dut, 61, in_rate=0.8, out_rate=0.8)
+    await bench.reset()
+    top = (1 << 17) - 1
+    cases = [
+        # Tiny diagonal and full couplings: centre, symbol and interference saturate
+        ({(1, 1): (16, 0), (0, 0): (4096, 0), (0, 1): (top, -top)},
+         {1: (1 << 15, -8), 0: (1 << 15, 0)},
+         [[0, 0, top, -top], [5000, -5000, -top, top]]),
+        # Diagonals far above their reciprocals: the error and the metric saturate
+        ({(1, 1): (top, 0), (0, 0): (top, 0), (0, 1): (4096, 0)},
+         {1: (1 << 15, 0), 0: (1 << 15, 0)},
+         [[100000, -100000, 100000, -100000], [-70000, 3000, 90000, 20000]]),
+        # Reciprocal exponents past both shift limits
+        ({(1, 1): (4096, 0), (0, 0): (4096, 0), (0, 1): (4096, 0)},
+         {1: (1 << 15, -40), 0: (1 << 15, 30)},
+         [[1000, -1000, 50, -50], [-3, 7, -20000, 20000]]),
+    ]
+    hits = dict.fromkeys(SATURATIONS, 0)
+    for number, (couplings, reciprocals, targets) in enumerate(cases):
+        job = make_job(rng, 2, [3, 3], M_MAX, 64, 0, seq=number)
+        state = fixed_state(job, couplings, reciprocals)
+        prb = Prb(job, state, number % 2)
+        targets = targets + [[int(v) for v in rng.integers(-top, top, 4)] for _ in range(2)]
+        for index, levels in enumerate(targets):
+            yred = list(levels) + [0] * (st.NUM_LEVELS - 4)
+            prb.tokens.append(st.new_token(job, number, index, number % 2, yred,
+                                           last_of_prb=int(index == len(targets) - 1)))
+            for name, value in st.saturation_hits(state, yred, job, job.c, bench.watchdog_limit).items():
+                hits[name] += value
+        bench.add_prb(prb)
+    dut._log.info("saturations in the model: %s", hits)
+    missing = [name for name, value in hits.items() if value == 0]
+    assert not missing, f"stimulus reaches no {missing}"
+    await bench.run()
+
+
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_erased_and_markers(dut):
     """Erased and marker tokens pass without a bank, and a bank loaded as erased erases its REs."""
