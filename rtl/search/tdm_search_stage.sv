@@ -34,7 +34,7 @@ module tdm_search_stage #(
   localparam int unsigned ROW = LEVEL / 2;
   localparam int unsigned COLS = LEVELS / 2;
   localparam int unsigned LANES = 2;
-  localparam int unsigned SLOTS = 6;
+  localparam int unsigned SLOTS = 4;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned CTX_DEPTH = 16;
   localparam int unsigned RES_DEPTH = 8;
@@ -182,7 +182,7 @@ module tdm_search_stage #(
         pair <= (pair == last_pair) ? '0 : pair + 1'b1;
       end
       if (start && work) begin
-        alloc_ptr <= (alloc_ptr == SLOT_W'(SLOTS - 1)) ? '0 : alloc_ptr + 1'b1;
+        alloc_ptr <= alloc_ptr + 1'b1;
       end
     end
   end
@@ -442,7 +442,7 @@ module tdm_search_stage #(
       end
       if (enum_start) begin
         slot_busy[enum_ptr] <= 1'b0;
-        enum_ptr <= (enum_ptr == SLOT_W'(SLOTS - 1)) ? '0 : enum_ptr + 1'b1;
+        enum_ptr <= enum_ptr + 1'b1;
       end
     end
   end
