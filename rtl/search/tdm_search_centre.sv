@@ -36,6 +36,8 @@ module tdm_search_centre #(
   localparam int unsigned TREE_N = 1 << $clog2(LEVELS);
   localparam int unsigned TREE_DEPTH = $clog2(TREE_N);
   localparam int unsigned PROD_W = ROW_W + SYM_W;
+  // Row entries reach 2^17 and symbols 2^9 in magnitude, so a product needs one bit less
+  localparam int unsigned TERM_W = PROD_W - 1;
   localparam int unsigned SUM_W = PROD_W + TREE_DEPTH + 1;
   localparam int unsigned CEN_PROD_W = B_W + RCP_MANT_W + 1;
   localparam int unsigned LEFT_MAX = 18;
@@ -146,8 +148,8 @@ module tdm_search_centre #(
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned level = 0; level < TREE_N; level++) begin
-        tree[0][lane][level] <= (SUM_W'($signed(part_high[lane][level])) <<< SYM_LOW_W)
-                              + SUM_W'($signed(part_low[lane][level]));
+        tree[0][lane][level] <= SUM_W'($signed(TERM_W'(($signed(part_high[lane][level]) <<< SYM_LOW_W)
+                                                       + $signed(part_low[lane][level]))));
       end
     end
     yred[2] <= yred[1];
@@ -156,7 +158,7 @@ module tdm_search_centre #(
 
   // Adder tree, one level per stage, each add only as wide as its sum can grow
   for (genvar depth = 0; depth < TREE_DEPTH; depth++) begin : g_tree
-    localparam int unsigned ADD_W = PROD_W + depth + 1;
+    localparam int unsigned ADD_W = TERM_W + depth + 1;
 
     always_ff @(posedge clk) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
