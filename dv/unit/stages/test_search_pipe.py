@@ -348,8 +348,8 @@ async def test_saturation(dut):
     await bench.reset()
     top = (1 << 17) - 1
     cases = [
-        # Tiny diagonal and full couplings: centre, symbol and interference saturate
-        ({(1, 1): (16, 0), (0, 0): (4096, 0), (0, 1): (top, -top)},
+        # Tiny diagonal and full-scale couplings: centre, symbol and interference saturate
+        ({(1, 1): (16, 0), (0, 0): (4096, 0), (0, 1): (top, -(1 << 17))},
          {1: (1 << 15, -8), 0: (1 << 15, 0)},
          [[0, 0, top, -top], [5000, -5000, -top, top]]),
         # Diagonals far above their reciprocals: the error and the metric saturate
