@@ -212,6 +212,128 @@ Events and status
 state entry, or any token is inside the stages. ``ctl.prb_done`` pulses when a token with
 ``last_of_prb`` leaves the stages. ``EV_WATCHDOG`` comes from the stages.
 
+Stages
+------
+
+``tdm_search_pipe`` chains 16 stages, one per real level, from level 15 at the input to
+level 0 at the output, with a two-entry elastic buffer ahead of each. A stage takes the
+token at its input, expands the token's survivors by one level and writes the token with its
+new list to the output register. The arithmetic is the search section of the numerics
+document.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``tdm_search_stage``
+     - coefficient banks, token start and survivor pairs, slot table, enumerator start
+   * - ``tdm_search_centre``
+     - interference products and adder tree, ``b``, the centre product and shift, rounding,
+       ``x0`` and the direction, two survivors a cycle
+   * - ``tdm_search_count``
+     - adaptive child counts, first position of every rank, watchdog cut
+   * - ``tdm_search_expand``
+     - eight children a cycle, partial distances and path metrics
+   * - ``tdm_search_select``
+     - best ``M`` of the batches of an RE, through ``tdm_search_sort8`` and
+       ``tdm_search_merge``
+   * - ``tdm_search_gather``
+     - result and parent queues, their head register, survivor gather and output register
+   * - ``tdm_search_ctx``
+     - context queue, a one-port RAM behind the wrapper
+
+Token flow
+~~~~~~~~~~
+
+A token has work when it uses a bank that was not loaded as erased, is neither erased nor a
+marker, and its level is below ``2L``. A token starts when its bank is valid (if it needs
+one), the context queue has room and, for a token with work, the next of the four slots is
+free. The start writes the token to the context queue and the metrics to the child count.
+A token with work then sends its survivors to the centre unit two at a time, one pair a
+cycle, and the input takes the next token after the last pair.
+
+The enumerator takes the slots in order once both the centre and the count of a slot have
+landed, and it issues one batch of eight candidates a cycle. The selection network reduces
+the batches of an RE to one list, which enters the result queue. The parents of the RE
+(centres, directions, evaluated count, cut flag and ``M``) entered the parent queue when its
+enumeration started. Both queues hold 8 entries, and an enumeration starts only with a free
+parent entry, so a final list always finds room. The heads of both queues move together into
+a head register, and the output register is loaded from that register and the head of the
+context queue. A token without work leaves from the context queue alone, with its metrics
+zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - latency in cycles
+   * - ``tdm_search_count``, start to counts
+     - 9
+   * - ``tdm_search_centre``, pair to centres
+     - 13
+   * - ``tdm_search_expand``, batch to candidates
+     - 9
+
+Products
+~~~~~~~~
+
+Every product takes both operands from registers and ends in a register. The wide products
+are split into partial products in one stage and their sum in the next, which keeps every
+result bit-exact.
+
+.. list-table::
+   :header-rows: 1
+
+   * - product
+     - split
+   * - ``row[k] * x[k]`` of the interference
+     - symbol at bit 5
+   * - ``b * rcp.mant`` of the centre
+     - mantissa at bit 8
+   * - ``r * x`` of the partial distance
+     - symbol at bit 5
+   * - ``e * e`` of the partial distance
+     - error at bit 10, three partial products
+   * - ``2L * pm_l`` of the threshold test
+     - layer count at bit 2
+   * - ``(i + 2) * c_eff * pm_0`` of the threshold test
+     - factor at bit 7
+
+The shift amount of the centre, ``19 + rcp.shift`` clamped to 18 places left and 37 right, is
+formed from the reciprocal in the stage of the centre sum and registered. Note that synthesis
+merges registers with equal inputs, so the copy of the layer count that each survivor
+multiplies is cleared past the survivor count to keep the copies apart.
+
+Bank use and abort
+~~~~~~~~~~~~~~~~~~
+
+A stage decides at the start of a token whether the token uses its bank. It does when
+``no_state`` is clear and its job does not have ``ctl.ended`` set. The decision travels with
+the token through the context queue (``holds_bank``) to the output register, and a last
+token that used its bank at its start releases the bank when it leaves, whatever
+``ctl.ended`` says by then. The ended-job vector is therefore read once per token.
+
+An abort clears the valid bits of both banks. It leaves the count of last tokens inside,
+because each of those tokens releases its bank when it leaves. A bank is reported free only
+once the count is zero, so after an abort the loader can refill a bank as soon as its last
+token has left the stage.
+
+Context queue
+~~~~~~~~~~~~~
+
+The context queue holds every token from its start until it leaves. Metrics are not kept,
+because a token with work leaves with a new list and a token without work leaves with zero
+metrics. The symbols of the stage's own level and below are not kept either, because every
+token enters with them zero. A queue at level ``i`` is therefore ``420 + 80 * max(1, 15 - i)``
+bits wide. With 64 by 256 macros this takes 7 macros at level 0 and 2 at levels 14 and 15,
+72 for the 16 stages.
+
+The queue is a one-port RAM whose read register is the head. An empty head is refilled
+first. A head that is taken is refilled in the same cycle, unless a token is being written,
+in which case the refill follows one cycle later. To avoid holding back a token that arrives
+as another leaves, the write goes first.
+
 LLR unit
 --------
 
@@ -256,7 +378,8 @@ Checkers
        ``tightened`` only on REs that are not erased
    * - ``tdm_search_stage_checker``
      - a token that needs a bank starts only on a valid bank tagged with its
-       ``{seq, prb}``, work only with a bank, one final list per RE
+       ``{seq, prb}``, work only with a bank, one final list per RE, every bank release
+       matches a last token counted at its start
 
 Testbenches
 -----------
@@ -278,7 +401,11 @@ while every bank holds a PRB without REs, and an abort in the middle of a PRB. E
 load is checked against its tag.
 
 ``dv/unit/stages`` runs the stage pipeline against the model's search, including erased
-REs that wait for late banks and an abort with REs in the stages. The ``bank_tag`` test
+REs that wait for late banks and an abort with REs in the stages. The saturation test loads
+banks with a tiny diagonal, diagonals far above their reciprocals and reciprocal exponents
+past both shift limits. It counts in the model every saturation and clamp of the stages
+(``b``, the shift, the centre, the child symbol, the error and the metric, each way where it
+has two) and fails unless each one is met before it checks the lists. The ``bank_tag`` test
 runs a small pipeline and ``tdm_llr`` with a token of the loaded PRB, which must pass, and
 with a token of another PRB, which must fire the tag assertions of the stages and of
 ``tdm_llr``.
