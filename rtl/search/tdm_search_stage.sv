@@ -478,8 +478,8 @@ module tdm_search_stage #(
   logic expand_can_start;
   logic gather_in_ready;
 
-  // An RE holds a gather entry from its start to its output, so a free entry also
-  // guarantees room for its final list in the result queue
+  // An RE holds a parent entry from its enumeration start until its list moves to the head
+  // register, so a free entry also guarantees room for its final list in the result queue
   assign enum_start = slot_busy[enum_ptr] && slot_centred[enum_ptr] && slot_counted[enum_ptr]
                    && expand_can_start && gather_in_ready;
 
