@@ -50,12 +50,14 @@ module tdm_search_stage #(
 
   typedef logic [M_MAX-1:0][ELEM_W-1:0] list_t;
 
-  // Levels of the symbols kept in the context queue, those above this stage
+  // Levels kept in the context queue, symbols above this stage and targets below it
   localparam int unsigned UPPER = NUM_LEVELS - 1 - LEVEL;
   localparam int unsigned UPPER_W = (UPPER > 0) ? UPPER : 1;
+  localparam int unsigned LOWER_W = (LEVEL > 0) ? LEVEL : 1;
 
-  // A token enters with zero symbols at this level and below, and a work token leaves with a
-  // new list, so neither the lower symbols nor the metrics are kept.
+  // A token enters with zero symbols at this level and below, a work token leaves with a new
+  // list, and no later stage reads the targets of this level and above, so the queue keeps
+  // neither the metrics nor those symbols and targets.
   typedef struct packed {
     logic work;
     logic holds_bank;
@@ -65,7 +67,7 @@ module tdm_search_stage #(
     tdm_re_flags_t flags;
     tdm_prb_flags_t prb_flags;
     logic [C_W-1:0] c_eff;
-    logic signed [NUM_LEVELS-1:0][VAL_W-1:0] yred;
+    logic signed [LOWER_W-1:0][VAL_W-1:0] yred;
     logic [CNT_W-1:0] count;
     logic signed [MAX_M-1:0][UPPER_W-1:0][SYM_W-1:0] sym;
   } ctx_t;
@@ -237,7 +239,7 @@ module tdm_search_stage #(
 
   tdm_tok_t ctx_out_tok;
 
-  // Pack the token without its metrics and lower symbols
+  // Pack the token without its metrics, lower symbols and upper targets
   always_comb begin
     ctx_in.work = work;
     ctx_in.holds_bank = needs_bank;
@@ -248,7 +250,9 @@ module tdm_search_stage #(
     ctx_in.flags.erased = in_tok.flags.erased || erase_now;
     ctx_in.prb_flags = in_tok.prb_flags;
     ctx_in.c_eff = in_tok.c_eff;
-    ctx_in.yred = in_tok.yred;
+    for (int unsigned level = 0; level < LOWER_W; level++) begin
+      ctx_in.yred[level] = (LEVEL > 0) ? in_tok.yred[level] : '0;
+    end
     ctx_in.count = in_tok.count;
     ctx_in.sym = '0;
     for (int unsigned entry = 0; entry < MAX_M; entry++) begin
@@ -267,7 +271,9 @@ module tdm_search_stage #(
     ctx_out_tok.flags = ctx_out.flags;
     ctx_out_tok.prb_flags = ctx_out.prb_flags;
     ctx_out_tok.c_eff = ctx_out.c_eff;
-    ctx_out_tok.yred = ctx_out.yred;
+    for (int unsigned level = 0; level < LOWER_W; level++) begin
+      ctx_out_tok.yred[level] = (LEVEL > 0) ? ctx_out.yred[level] : '0;
+    end
     ctx_out_tok.count = ctx_out.count;
     for (int unsigned entry = 0; entry < MAX_M; entry++) begin
       for (int unsigned level = LEVEL + 1; level < NUM_LEVELS; level++) begin

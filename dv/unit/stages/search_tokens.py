@@ -153,6 +153,9 @@ def expected_token(token, state, job, watchdog_limit, bank_erased=False):
     """Output token of the whole search for one input token, and the stage loads."""
     expected = copy.deepcopy(token)
     flags = token["flags"]
+
+    # Each stage drops the targets of its own level and above, so none leave the last one
+    expected["yred"] = [0] * NUM_LEVELS
     if flags["erased"] or flags["marker"]:
         return expected, None
     if bank_erased:

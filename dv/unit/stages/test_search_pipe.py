@@ -542,7 +542,7 @@ async def test_abort_mid_prb(dut):
         token = dead.tokens[index]
         assert (got["prb"], got["re_idx"]) == (token["prb"], token["re_idx"]), f"RE {index} out of order"
         if index in sent_after:
-            expected = dict(token)
+            expected = dict(token, yred=[0] * st.NUM_LEVELS)
             expected["flags"] = dict(token["flags"], erased=1)
             for field in ("flags", "count", "metric", "sym", "yred"):
                 assert got[field] == expected[field], f"RE {index} after the abort: {field} differs"
