@@ -325,9 +325,12 @@ Context queue
 The context queue holds every token from its start until it leaves. Metrics are not kept,
 because a token with work leaves with a new list and a token without work leaves with zero
 metrics. The symbols of the stage's own level and below are not kept either, because every
-token enters with them zero. A queue at level ``i`` is therefore ``420 + 80 * max(1, 15 - i)``
-bits wide. With 64 by 256 macros this takes 7 macros at level 0 and 2 at levels 14 and 15,
-72 for the 16 stages.
+token enters with them zero. The targets ``yred`` of the stage's own level and above are
+dropped as well, because no later stage reads them, so every token leaves level 0 with all
+targets zero (``tdm_llr`` does not read them). A queue at level ``i`` is therefore
+``132 + 18 * max(1, i) + 80 * max(1, 15 - i)`` bits wide. With 64 by 256 macros this takes 6
+macros at level 0 and 2 at levels 14 and 15, 62 for the 16 stages against 128 for full
+tokens.
 
 The queue is a one-port RAM whose read register is the head. An empty head is refilled
 first. A head that is taken is refilled in the same cycle, unless a token is being written,
