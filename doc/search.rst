@@ -295,7 +295,7 @@ result bit-exact.
      - symbol at bit 5
    * - ``e * e`` of the partial distance
      - error at bit 10, three partial products
-   * - ``2L * pm_l`` of the threshold test
+   * - ``L * pm_l`` of the threshold test
      - layer count at bit 2
    * - ``(i + 2) * c_eff * pm_0`` of the threshold test
      - factor at bit 7
@@ -336,6 +336,47 @@ The queue is a one-port RAM whose read register is the head. An empty head is re
 first. A head that is taken is refilled in the same cycle, unless a token is being written,
 in which case the refill follows one cycle later. To avoid holding back a token that arrives
 as another leaves, the write goes first.
+
+Queue depths
+~~~~~~~~~~~~
+
+The context queue of every stage holds 16 tokens (``CTX_DEPTH``) and the y0 side FIFO 256
+words (``Y0_FIFO_DEPTH``). Both must cover the tokens in flight, which grow with the stage
+latency, and a depth pair is kept only if the 273-PRB 8x8 64QAM 23 dB job stays at or below
+5.9 cycles per vector, a margin of 0.1 on the target, with no tightened RE and bit-exact
+LLRs. The table lists the pairs that were run with ``make throughput``, each on a copy of the
+tree with the depth changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - context queue
+     - y0 FIFO
+     - cycles per vector
+     - preprocessing cycles per PRB
+     - tightened REs
+   * - 16
+     - 256
+     - 5.781
+     - 662.4
+     - 0
+   * - 8
+     - 256
+     - 5.784
+     - 662.4
+     - 0
+   * - 16
+     - 128
+     - 6.219
+     - 683.4
+     - 0
+
+The y0 FIFO stays at 256 words, because at 128 the front end stalls on the full FIFO and the
+job misses the target. The context queue stays at 16 tokens. At 8 the job still meets the
+target, but a stage then runs the adaptive 23 dB load of ``search_pipe`` at 5.48 cycles per
+RE, above the 5.05 that the test allows. Note that a shallower queue would save no macro,
+because both RAMs already use a single row of macros (64 words for the context queue, 256
+for the y0 FIFO).
 
 LLR unit
 --------
