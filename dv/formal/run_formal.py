@@ -34,8 +34,11 @@ PROOFS = [
     Proof("fifo_depth4_registered", "tdm_fifo.sby", "depth4_registered"),
     Proof("fifo_depth3_registered", "tdm_fifo.sby", "depth3_registered"),
     Proof("elastic", "tdm_elastic.sby"),
-    Proof("out", "tdm_out.sby", "bounded"),
+    Proof("out", "tdm_out.sby", "order"),
     Proof("out_reach", "tdm_out.sby", "reach"),
+    Proof("search_ctx", "tdm_search_ctx.sby"),
+    Proof("search_stage_order", "tdm_search_stage.sby", "order"),
+    Proof("search_stage_progress", "tdm_search_stage.sby", "progress"),
     Proof("search_pipe_order", "tdm_search_pipe.sby", "order"),
     Proof("search_pipe_progress", "tdm_search_pipe.sby", "progress"),
     Proof("search_pipe_reach", "tdm_search_pipe.sby", "reach"),
@@ -61,6 +64,8 @@ def read_config(folder):
 
 
 def describe(mode, depth):
+    if mode == "prove" and depth:
+        return f"unbounded proof, induction depth {depth}"
     if mode == "prove":
         return "unbounded proof"
     if mode == "bmc":
