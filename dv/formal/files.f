@@ -15,3 +15,4 @@ tdm_search_stage.sv
 tdm_search_pipe.sv
 tdm_search_count_formal_env.sv
 tdm_search_pipe_formal.sv
+tdm_search_stage_formal.sv

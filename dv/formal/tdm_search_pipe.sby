@@ -51,3 +51,4 @@ files.f
 ../../rtl/search/tdm_search_pipe.sv
 tdm_search_count_formal_env.sv
 tdm_search_pipe_formal.sv
+tdm_search_stage_formal.sv
