@@ -43,7 +43,7 @@ Proofs
    * - ``search_stage_progress``
      - ``tdm_search_stage``, ``LEVEL`` 1 of ``LEVELS`` 4, ``M_MAX`` 2, context queue of 4
      - smtbmc, Yices
-     - unbounded, induction depth 29
+     - unbounded, induction depth 35
    * - ``out``
      - ``tdm_out``
      - smtbmc, Yices
@@ -118,8 +118,8 @@ Every word or token is stamped on input by the harness, and the stamp is checked
 
    Because the marks are chosen freely, these checks cover every RE and every record. Markers carry no
    beats, and their job ends are counted like any other. The induction invariants tie the counters of
-   the harness to the input buffer, the current RE, the output register and the record register, and
-   say where the marked RE and job end are.
+   the harness to the input buffer, the current RE, the output register and the record register, say
+   where the marked RE and job end are, and give the byte count that the input buffer keeps with each RE.
 
 ``tdm_search_ctx``
    One word, chosen freely, is marked, and the harness counts the words ahead of it, as for the search
@@ -188,13 +188,13 @@ Progress of a stage
 
 A token inside a stage must leave within ``N`` cycles while the stage output is ready, with
 
-``N = (clog2(LEVELS) + 7) + M_MAX + 6 + clog2(M_MAX) * (clog2(M_MAX) + 1) + 9``
+``N = (clog2(LEVELS) + 9) + M_MAX + 9 + 6 + clog2(M_MAX) * (clog2(M_MAX) + 1) + 4``
 
-which is 28 at ``LEVELS`` 4 and ``M_MAX`` 2, and 46 at full size. The terms follow a searched token from
-the cycle its last survivor pair is accepted: the centre pipeline, at most ``M_MAX`` batches in the
-enumerator, the bitonic sort of a batch, the merge tree, and nine cycles for the rest of the enumerator
-pipeline, the result queue, the gather and the output register. The child counts land before the
-centres, and the token's bank is no longer read once it is inside. An RE has at most ``M_MAX * 8``
+which is 34 at ``LEVELS`` 4 and ``M_MAX`` 2, and 52 at full size. The terms follow a searched token from
+the cycle its last survivor pair is accepted: the centre pipeline, at most ``M_MAX`` batches, the 9
+stages of the enumerator, the bitonic sort of a batch, the merge tree, and four cycles for the slot
+mark, the result queue, the gather head register and the output register. The child counts land before
+the centres, and the token's bank is no longer read once it is inside. An RE has at most ``M_MAX * 8``
 candidates and a batch holds 8, so it never needs more than ``M_MAX`` batches, and the watchdog limit
 can only lower that number. Older tokens have finished their batches before the oldest token's own
 enumeration starts, so it sees no other delay, and a token that needs no search leaves sooner.
@@ -209,8 +209,9 @@ are asserted and proven with the bound:
 * the context queue count is at most its depth, and its write pointer is the read pointer plus the count;
 * the tokens inside are the queue count, its head and the output register;
 * the busy slots run from the enumerator pointer to the allocation pointer;
-* the searched tokens in the queue and its head equal the busy slots plus the entries of the gather queue;
-* the gather entries equal the final lists in the result queue plus the REs still in the enumerator, sort
+* the searched tokens in the queue and its head equal the busy slots, plus the entries of the parent
+  queue, plus the gather head register when it holds an RE;
+* the parent entries equal the final lists in the result queue plus the REs still in the enumerator, sort
   and merge pipelines, counted by the last batch of each RE;
 * a busy slot that has no centre or child count yet has one in flight in its pipeline;
 * the batch count of a busy slot, of the enumerator and of the child count leaving its pipeline is 1 to
@@ -218,14 +219,14 @@ are asserted and proven with the bound:
 * a batch that is not the last of its RE is followed by the last one in the next cycle, and the merge
   stage holds a first list only while the last list of that RE arrives.
 
-The induction depth of 29 is the bound plus one cycle. Every fixed pipeline of the stage is shorter, so
+The induction depth of 35 is the bound plus one cycle. Every fixed pipeline of the stage is shorter, so
 the data registers of a pipeline stage in the induction window always come from inputs inside it. With
-``N = 27`` the base case fails at step 29, so the bound is reached and cannot be lowered. Only a
+``N = 33`` the base case fails at step 35, so the bound is reached and cannot be lowered. Only a
 searched token takes that long, so the failure also shows that searched tokens pass through the stage
 in the proof.
 
 ``N`` is also checked in simulation at every size (``a_stage_progress``). With ``N - 1`` in the checker,
-the assertion fires in ``search_pipe_small`` (27 cycles) and in ``search_pipe`` (45 cycles).
+the assertion fires in ``search_pipe_small`` (33 cycles) and in ``search_pipe`` (51 cycles).
 
 Progress of the whole pipeline
    The oldest token in the pipeline has nothing downstream of it, so the ready at its output is high.
@@ -233,7 +234,7 @@ Progress of the whole pipeline
    one cycle after it enters. The next stage is then empty, so its context queue and every slot are free,
    and its last token of the bank has left. With no bank free, as ``a_progress`` requires, the token's
    bank is therefore loaded, and the stage accepts it within ``M_MAX / 2`` cycles, one per survivor
-   pair. Every level thus adds at most ``N + M_MAX / 2 + 1`` cycles, 51 at full size, which stays below
+   pair. Every level thus adds at most ``N + M_MAX / 2 + 1`` cycles, 57 at full size, which stays below
    the 64 per level of ``a_progress``.
 
 Left out
@@ -332,23 +333,23 @@ jobs kept it busy. The whole run took about three and a half minutes.
    * - ``fifo_depth1``
      - unbounded
      - pass
-     - 3 s
+     - 2 s
    * - ``fifo_depth3``
      - unbounded
      - pass
-     - 10 s
+     - 6 s
    * - ``fifo_depth3_registered``
      - unbounded
      - pass
-     - 8 s
+     - 7 s
    * - ``fifo_depth4``
      - unbounded
      - pass
-     - 11 s
+     - 7 s
    * - ``fifo_depth4_registered``
      - unbounded
      - pass
-     - 12 s
+     - 10 s
    * - ``search_ctx``
      - unbounded, induction depth 2
      - pass
@@ -356,31 +357,31 @@ jobs kept it busy. The whole run took about three and a half minutes.
    * - ``search_stage_order``
      - unbounded
      - pass
-     - 20 s
+     - 16 s
    * - ``search_stage_progress``
-     - unbounded, induction depth 29
+     - unbounded, induction depth 35
      - pass
-     - 84 s
+     - 123 s
    * - ``out``
      - unbounded, induction depth 4
      - pass
-     - 5 s
+     - 15 s
    * - ``out_reach``
      - cover, depth 12
      - pass
-     - 3 s
+     - 4 s
    * - ``search_pipe_order``
      - bounded, depth 16
      - pass
-     - 48 s
+     - 52 s
    * - ``search_pipe_progress``
      - bounded, depth 24
      - pass
-     - 100 s
+     - 64 s
    * - ``search_pipe_reach``
      - cover, depth 16
      - pass
-     - 62 s
+     - 35 s
 
 Each harness was also run against a copy of its unit with one fault, and each proof failed:
 

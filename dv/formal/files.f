@@ -10,6 +10,7 @@ tdm_search_select.sv
 tdm_search_centre.sv
 tdm_search_count.sv
 tdm_search_expand.sv
+tdm_search_gather.sv
 tdm_search_ctx.sv
 tdm_search_stage.sv
 tdm_search_pipe.sv

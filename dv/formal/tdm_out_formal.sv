@@ -69,8 +69,8 @@ module tdm_out_formal
   logic [HELD_W-1:0] jobs_ahead;
   logic job_tracking;
 
-  // Beats of an RE, counted here from the bits of each layer
-  function automatic logic [2:0] beat_count(logic [LAYER_W-1:0] count, tdm_mod_e [MAX_LAYERS-1:0] kinds);
+  // LLR bytes and beats of an RE, counted here from the bits of each layer
+  function automatic logic [6:0] byte_count(logic [LAYER_W-1:0] count, tdm_mod_e [MAX_LAYERS-1:0] kinds);
     logic [6:0] bytes;
     bytes = '0;
     for (int unsigned layer = 0; layer < MAX_LAYERS; layer++) begin
@@ -78,7 +78,11 @@ module tdm_out_formal
         bytes = bytes + 7'({3'(kinds[layer]) + 3'd1, 1'b0});
       end
     end
-    return 3'((bytes + 7'(BEAT_BYTES - 1)) >> 4);
+    return bytes;
+  endfunction
+
+  function automatic logic [2:0] beat_count(logic [LAYER_W-1:0] count, tdm_mod_e [MAX_LAYERS-1:0] kinds);
+    return 3'((byte_count(count, kinds) + 7'(BEAT_BYTES - 1)) >> 4);
   endfunction
 
   // Mark one RE in bit 0 of prb and one job end in bit 0 of tag, both chosen freely
@@ -264,8 +268,8 @@ module tdm_out_formal
   logic cur_marked;
   logic [2:0] out_index;
 
-  assign near = u_out.u_input.out_data;
-  assign far = u_out.u_input.spare_data;
+  assign near = u_out.u_input.out_data.llr;
+  assign far = u_out.u_input.spare_data.llr;
   assign near_valid = u_out.u_input.out_valid;
   assign far_valid = u_out.u_input.spare_valid;
   assign near_re = near_valid && !near.flags.marker;
@@ -317,6 +321,8 @@ module tdm_out_formal
       assert (!re_tracking || (beats != '0 && beats <= 3'd4));
       assert (!near_valid || (near.job.layers != '0 && near.job.layers <= LAYER_W'(MAX_LAYERS)));
       assert (!far_valid || (far.job.layers != '0 && far.job.layers <= LAYER_W'(MAX_LAYERS)));
+      assert (!near_valid || u_out.u_input.out_data.bits == byte_count(near.job.layers, near.job.mods));
+      assert (!far_valid || u_out.u_input.spare_data.bits == byte_count(far.job.layers, far.job.mods));
       if (!re_tracking) begin
         assert (re_marks == '0);
         assert (!out_marked && !cur_marked);

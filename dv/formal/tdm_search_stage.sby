@@ -5,7 +5,7 @@ progress
 [options]
 order: mode prove
 progress: mode prove
-progress: depth 29
+progress: depth 35
 
 [engines]
 order: abc pdr
@@ -13,11 +13,11 @@ progress: smtbmc yices
 
 [script]
 order: read_slang -f files.f --top tdm_search_stage_formal -G PROGRESS=0
-progress: read_slang -f files.f --top tdm_search_stage_formal -G PROGRESS=1 -G PATIENCE=28
+progress: read_slang -f files.f --top tdm_search_stage_formal -G PROGRESS=1 -G PATIENCE=34
 prep -top tdm_search_stage_formal
 flatten
 cutpoint w:*u_count.above
-progress: cutpoint w:*u_stage.bank_ok w:*u_stage.needs_bank w:*u_stage.out_needs_bank w:*u_stage.erase_now
+progress: cutpoint w:*u_stage.bank_ok w:*u_stage.needs_bank w:*u_stage.erase_now
 opt_clean
 memory_map
 opt -fast
@@ -41,6 +41,7 @@ files.f
 ../../rtl/search/tdm_search_centre.sv
 ../../rtl/search/tdm_search_count.sv
 ../../rtl/search/tdm_search_expand.sv
+../../rtl/search/tdm_search_gather.sv
 ../../rtl/search/tdm_search_ctx.sv
 ../../rtl/search/tdm_search_stage.sv
 ../../rtl/search/tdm_search_pipe.sv

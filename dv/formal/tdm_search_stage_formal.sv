@@ -193,13 +193,20 @@ module tdm_search_stage_formal
 
     // Invariants of the stage that make the bound inductive
     localparam int unsigned CTX_PTR_W = $clog2(CTX_DEPTH);
-    localparam int unsigned WORK_BIT = $bits(tdm_tok_t);
+    // The work flag heads the context entry, above the fields that the stage keeps of the token
+    localparam int unsigned LOWER_W = (LEVEL > 0) ? LEVEL : 1;
+    localparam int unsigned UPPER_W = NUM_LEVELS - 1 - LEVEL;
+    localparam int unsigned WORK_BIT = 1 + $bits(tdm_job_t) + PRB_W + RE_IDX_W + $bits(tdm_re_flags_t)
+                                     + $bits(tdm_prb_flags_t) + C_W + LOWER_W * VAL_W + CNT_W
+                                     + MAX_M * UPPER_W * SYM_W;
     localparam int unsigned SLOT_W = 2;
     localparam int unsigned SLOTS = 4;
-    localparam int unsigned CENTRE_STAGES = $clog2(LEVELS) + 7;
-    localparam int unsigned COUNT_STAGES = 7;
+    localparam int unsigned CENTRE_STAGES = $clog2(LEVELS) + 9;
+    localparam int unsigned COUNT_STAGES = 9;
+    localparam int unsigned EXPAND_STAGES = 9;
+    localparam int unsigned SORT_STAGES = 6;
     localparam int unsigned RES_PTR_W = 3;
-    localparam int unsigned CHAIN = 13;
+    localparam int unsigned CHAIN = 1 + EXPAND_STAGES + SORT_STAGES;
     localparam int unsigned MERGE_LEVELS = $clog2(M_MAX);
     localparam int unsigned COUNT_W = 5;
 
@@ -226,10 +233,10 @@ module tdm_search_stage_formal
     end
 
     // Batches from the enumerator issue through the sort network, oldest at the top
-    assign chain_valid = {u_stage.u_select.u_sort.valid[6:1], u_stage.u_expand.valid[6:1],
-                          u_stage.u_expand.active};
-    assign chain_last = {u_stage.u_select.u_sort.last[6:1], u_stage.u_expand.last[6:1],
-                         u_stage.u_expand.issue_last};
+    assign chain_valid = {u_stage.u_select.u_sort.valid[SORT_STAGES:1],
+                          u_stage.u_expand.valid[EXPAND_STAGES:1], u_stage.u_expand.active};
+    assign chain_last = {u_stage.u_select.u_sort.last[SORT_STAGES:1],
+                         u_stage.u_expand.last[EXPAND_STAGES:1], u_stage.u_expand.issue_last};
 
     logic [MERGE_LEVELS:0][COUNT_W-1:0] merge_lists;
     logic [MERGE_LEVELS:0] merge_settled;
@@ -292,7 +299,8 @@ module tdm_search_stage_formal
         if (u_stage.u_count.valid[COUNT_STAGES]) begin
           assert (u_stage.count_batches != '0 && u_stage.count_batches <= M_W'(M_MAX));
         end
-        assert (ctx_work == slots_busy + COUNT_W'(u_stage.gather_count));
+        assert (ctx_work == slots_busy + COUNT_W'(u_stage.gather_count)
+                            + COUNT_W'(u_stage.u_gather.head_valid));
         assert (COUNT_W'(u_stage.gather_count) == COUNT_W'(u_stage.result_count) + lists_in_flight);
         if (u_stage.u_expand.active) begin
           assert (u_stage.u_expand.batches != '0 && u_stage.u_expand.batches <= M_W'(M_MAX));
@@ -307,9 +315,9 @@ module tdm_search_stage_formal
           assert (chain_valid[CHAIN-1] && chain_last[CHAIN-1]);
         end
         assert (merge_settled[MERGE_LEVELS]);
-        assert (u_stage.u_result.write_ptr == RES_PTR_W'(u_stage.u_result.read_ptr
+        assert (u_stage.u_gather.u_result.write_ptr == RES_PTR_W'(u_stage.u_gather.u_result.read_ptr
                                                           + RES_PTR_W'(u_stage.result_count)));
-        assert (u_stage.u_gather.write_ptr == RES_PTR_W'(u_stage.u_gather.read_ptr
+        assert (u_stage.u_gather.u_gather.write_ptr == RES_PTR_W'(u_stage.u_gather.u_gather.read_ptr
                                                           + RES_PTR_W'(u_stage.gather_count)));
       end
     end

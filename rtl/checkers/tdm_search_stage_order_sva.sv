@@ -19,12 +19,15 @@ module tdm_search_stage_order_sva #(
   // Context queue, its head and the output register
   localparam int unsigned HELD_MAX = CTX_DEPTH + 2;
 
-  // Slowest searched token from acceptance to output: centre, batches, sort, merge tree, the
-  // result queue and the output register. The enumerator issues at most M_MAX batches per RE.
-  localparam int unsigned CENTRE_STAGES = $clog2(LEVELS) + 7;
+  // Slowest searched token from acceptance to output: centre, batches, enumerator, sort, merge
+  // tree, then the slot mark, the result queue, the gather head and the output register. The
+  // enumerator issues at most M_MAX batches per RE.
+  localparam int unsigned CENTRE_STAGES = $clog2(LEVELS) + 9;
+  localparam int unsigned EXPAND_STAGES = 9;
   localparam int unsigned SORT_STAGES = $clog2(tdm_pkg::BATCH) * ($clog2(tdm_pkg::BATCH) + 1) / 2;
   localparam int unsigned MERGE_STAGES = $clog2(M_MAX) * ($clog2(M_MAX) + 1);
-  localparam int unsigned PATIENCE = CENTRE_STAGES + M_MAX + SORT_STAGES + MERGE_STAGES + 9;
+  localparam int unsigned PATIENCE = CENTRE_STAGES + M_MAX + EXPAND_STAGES + SORT_STAGES
+                                   + MERGE_STAGES + 4;
 
   localparam int unsigned PTR_W = $clog2(HELD_MAX + 1);
   localparam int unsigned ENTRIES = 1 << PTR_W;

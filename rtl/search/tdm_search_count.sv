@@ -34,7 +34,8 @@ module tdm_search_count #(
   localparam int unsigned RHS_W = MET_W + FACTOR_W;
   localparam int unsigned THR_W = RHS_W + 3;
   localparam int unsigned LHS_W = MET_W + LAYER_W;
-  localparam int unsigned STAGES = 7;
+  localparam int unsigned FACTOR_LOW_W = 7;
+  localparam int unsigned STAGES = 9;
   localparam logic [FACTOR_W-1:0] LEVEL_FACTOR = FACTOR_W'(LEVEL + 2);
 
   typedef logic [M_W-1:0] count_t;
@@ -59,13 +60,56 @@ module tdm_search_count #(
     end
   end
 
+  // Operands
+  logic [M_MAX-1:0][MET_W-1:0] pm;
+  logic [MET_W-1:0] pm_first;
+  logic [M_MAX-1:0][LAYER_W-1:0] layers;
+  logic [FACTOR_W-1:0] factor;
+  logic [1:0][M_W-1:0] lead_survivors;
+  logic [1:0][M_W-1:0] lead_children;
+  logic [1:0][M_W-1:0] lead_m;
+  logic [1:0] lead_adaptive;
+  logic [1:0] lead_root;
+
+  // Synthesis merges equal registers, so every survivor takes a copy of the layer count that is
+  // zero past the survivors. Such a survivor gets no children whatever its compare gives.
+  always_ff @(posedge clk) begin
+    pm <= in_pm;
+    pm_first <= in_pm[0];
+    for (int unsigned index = 0; index < M_MAX; index++) begin
+      layers[index] <= (index == 0 || M_W'(index) < in_survivors) ? in_layers : '0;
+    end
+    factor <= LEVEL_FACTOR * FACTOR_W'(in_c_eff);
+  end
+
   always_ff @(posedge clk) begin
     slot[STAGES:1] <= slot[STAGES-1:0];
-    survivors <= {survivors[1:0], in_survivors};
-    children <= {children[1:0], in_children};
-    m <= {m[1:0], in_m};
-    adaptive <= {adaptive[1:0], in_adaptive};
-    root <= {root[1:0], in_root};
+    lead_survivors <= {lead_survivors[0], in_survivors};
+    lead_children <= {lead_children[0], in_children};
+    lead_m <= {lead_m[0], in_m};
+    lead_adaptive <= {lead_adaptive[0], in_adaptive};
+    lead_root <= {lead_root[0], in_root};
+    survivors <= {survivors[1:0], lead_survivors[1]};
+    children <= {children[1:0], lead_children[1]};
+    m <= {m[1:0], lead_m[1]};
+    adaptive <= {adaptive[1:0], lead_adaptive[1]};
+    root <= {root[1:0], lead_root[1]};
+  end
+
+  // Partial products of both sides, split at bit 2 of the layer count and bit FACTOR_LOW_W of
+  // the factor
+  logic [M_MAX-1:0][LHS_W-1:0] lhs_low;
+  logic [M_MAX-1:0][LHS_W-1:0] lhs_high;
+  logic [RHS_W-1:0] rhs_low;
+  logic [RHS_W-1:0] rhs_high;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < M_MAX; index++) begin
+      lhs_low[index] <= LHS_W'(pm[index]) * LHS_W'(layers[index][1:0]);
+      lhs_high[index] <= LHS_W'(pm[index]) * LHS_W'(layers[index][LAYER_W-1:2]);
+    end
+    rhs_low <= RHS_W'(pm_first) * RHS_W'(factor[FACTOR_LOW_W-1:0]);
+    rhs_high <= RHS_W'(pm_first) * RHS_W'(factor[FACTOR_W-1:FACTOR_LOW_W]);
   end
 
   // Both sides of the threshold test, 16 * 2L * pm_l against (i + 2) * c_eff * pm_0
@@ -74,9 +118,9 @@ module tdm_search_count #(
 
   always_ff @(posedge clk) begin
     for (int unsigned index = 0; index < M_MAX; index++) begin
-      lhs[index] <= LHS_W'(in_pm[index]) * LHS_W'(in_layers);
+      lhs[index] <= lhs_low[index] + (lhs_high[index] << 2);
     end
-    rhs <= RHS_W'(in_pm[0]) * RHS_W'(LEVEL_FACTOR * FACTOR_W'(in_c_eff));
+    rhs <= rhs_low + (rhs_high << FACTOR_LOW_W);
   end
 
   // Thresholds k times the unit, k = 1 .. 7
