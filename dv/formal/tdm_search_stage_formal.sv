@@ -183,6 +183,7 @@ module tdm_search_stage_formal
       assume (!pick);
     end
 
+    // Count the cycles with a token inside and none leaving
     always_ff @(posedge clk) begin
       if (!rst_n || !waiting) begin
         waited <= '0;
@@ -311,6 +312,7 @@ module tdm_search_stage_formal
             assert (chain_valid[position-1] && chain_last[position-1]);
           end
         end
+        // With M_MAX 2 the merge tree has one level, which holds the first list of an RE only
         if (u_stage.u_select.g_level[0].u_merge.pending_valid) begin
           assert (chain_valid[CHAIN-1] && chain_last[CHAIN-1]);
         end
