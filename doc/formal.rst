@@ -40,6 +40,10 @@ Proofs
      - ``tdm_search_stage``, ``LEVEL`` 1 of ``LEVELS`` 4, ``M_MAX`` 2, context queue of 4
      - abc pdr
      - unbounded
+   * - ``search_stage_order_pairs``
+     - ``tdm_search_stage``, ``LEVEL`` 1 of ``LEVELS`` 4, ``M_MAX`` 4, context queue of 4
+     - abc pdr
+     - unbounded
    * - ``search_stage_progress``
      - ``tdm_search_stage``, ``LEVEL`` 1 of ``LEVELS`` 4, ``M_MAX`` 2, context queue of 4
      - smtbmc, Yices
@@ -240,10 +244,10 @@ Progress of the whole pipeline
 Left out
 --------
 
-* The stage proofs run with a context queue of 4 entries, ``M_MAX`` 2 and ``LEVELS`` 4. Survivor pairs
-  (``M_MAX`` 4 or more, where an RE is accepted over several cycles) and a merge tree of more than one
-  level are not reached by them, and are checked in simulation at full size. The invariants of the
-  progress proof are written for ``M_MAX`` 2.
+* The stage proofs run with a context queue of 4 entries and ``LEVELS`` 4. The order proof also runs
+  with ``M_MAX`` 4 (``search_stage_order_pairs``), where an RE is accepted over two survivor pairs. The
+  progress proof runs with ``M_MAX`` 2 only, and its invariants are written for a merge tree of one
+  level. Progress with several survivor pairs and merge levels is checked in simulation at full size.
 * The progress proof of the pipeline (``search_pipe_progress``) is bounded and covers only tokens that
   need no search. Searched tokens are covered by the stage proof and the argument above.
 * In ``search_pipe_order``, a token that is searched needs more than 16 cycles to cross both stages, so
@@ -358,6 +362,10 @@ jobs kept it busy. The whole run took about three and a half minutes.
      - unbounded
      - pass
      - 16 s
+   * - ``search_stage_order_pairs``
+     - unbounded
+     - pass
+     - 42 s
    * - ``search_stage_progress``
      - unbounded, induction depth 35
      - pass
@@ -395,7 +403,7 @@ Each harness was also run against a copy of its unit with one fault, and each pr
      - a read pointer that steps by two, a spare entry that never fills
    * - ``search_ctx``
      - a read pointer that steps by two
-   * - ``search_stage_order``
+   * - ``search_stage_order``, ``search_stage_order_pairs``
      - a context entry that stays after its erased token has left (a repeat), an output register that
        drops a stalled token (a loss)
    * - ``search_stage_progress``

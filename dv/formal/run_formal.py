@@ -38,6 +38,7 @@ PROOFS = [
     Proof("out_reach", "tdm_out.sby", "reach"),
     Proof("search_ctx", "tdm_search_ctx.sby"),
     Proof("search_stage_order", "tdm_search_stage.sby", "order"),
+    Proof("search_stage_order_pairs", "tdm_search_stage.sby", "order_pairs"),
     Proof("search_stage_progress", "tdm_search_stage.sby", "progress"),
     Proof("search_pipe_order", "tdm_search_pipe.sby", "order"),
     Proof("search_pipe_progress", "tdm_search_pipe.sby", "progress"),

@@ -1,18 +1,22 @@
 [tasks]
 order
+order_pairs
 progress
 
 [options]
 order: mode prove
+order_pairs: mode prove
 progress: mode prove
 progress: depth 35
 
 [engines]
 order: abc pdr
+order_pairs: abc pdr
 progress: smtbmc yices
 
 [script]
 order: read_slang -f files.f --top tdm_search_stage_formal -G PROGRESS=0
+order_pairs: read_slang -f files.f --top tdm_search_stage_formal -G PROGRESS=0 -G M_MAX=4
 progress: read_slang -f files.f --top tdm_search_stage_formal -G PROGRESS=1 -G PATIENCE=34
 prep -top tdm_search_stage_formal
 flatten
