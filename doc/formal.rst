@@ -320,7 +320,7 @@ Results
 -------
 
 These times were measured with ``make formal JOBS=2`` on a shared machine with 8 cores, while other
-jobs kept it busy. The whole run took about three and a half minutes.
+jobs kept its load near 14. The whole run took 4 minutes 48 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -345,23 +345,23 @@ jobs kept it busy. The whole run took about three and a half minutes.
    * - ``fifo_depth3_registered``
      - unbounded
      - pass
-     - 7 s
+     - 8 s
    * - ``fifo_depth4``
      - unbounded
      - pass
-     - 7 s
+     - 11 s
    * - ``fifo_depth4_registered``
      - unbounded
      - pass
-     - 10 s
+     - 12 s
    * - ``search_ctx``
      - unbounded, induction depth 2
      - pass
-     - 3 s
+     - 4 s
    * - ``search_stage_order``
      - unbounded
      - pass
-     - 16 s
+     - 19 s
    * - ``search_stage_order_pairs``
      - unbounded
      - pass
@@ -369,27 +369,27 @@ jobs kept it busy. The whole run took about three and a half minutes.
    * - ``search_stage_progress``
      - unbounded, induction depth 35
      - pass
-     - 123 s
+     - 180 s
    * - ``out``
      - unbounded, induction depth 4
      - pass
-     - 15 s
+     - 18 s
    * - ``out_reach``
      - cover, depth 12
      - pass
-     - 4 s
+     - 3 s
    * - ``search_pipe_order``
      - bounded, depth 16
      - pass
-     - 52 s
+     - 57 s
    * - ``search_pipe_progress``
      - bounded, depth 24
      - pass
-     - 64 s
+     - 86 s
    * - ``search_pipe_reach``
      - cover, depth 16
      - pass
-     - 35 s
+     - 63 s
 
 Each harness was also run against a copy of its unit with one fault, and each proof failed:
 
