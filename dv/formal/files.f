@@ -10,8 +10,10 @@ tdm_search_select.sv
 tdm_search_centre.sv
 tdm_search_count.sv
 tdm_search_expand.sv
+tdm_search_gather.sv
 tdm_search_ctx.sv
 tdm_search_stage.sv
 tdm_search_pipe.sv
 tdm_search_count_formal_env.sv
 tdm_search_pipe_formal.sv
+tdm_search_stage_formal.sv

@@ -46,8 +46,10 @@ files.f
 ../../rtl/search/tdm_search_centre.sv
 ../../rtl/search/tdm_search_count.sv
 ../../rtl/search/tdm_search_expand.sv
+../../rtl/search/tdm_search_gather.sv
 ../../rtl/search/tdm_search_ctx.sv
 ../../rtl/search/tdm_search_stage.sv
 ../../rtl/search/tdm_search_pipe.sv
 tdm_search_count_formal_env.sv
 tdm_search_pipe_formal.sv
+tdm_search_stage_formal.sv
