@@ -1,5 +1,6 @@
 """tdm_qr against the bit-true model's QR function."""
 
+import inspect
 import random
 from collections import deque
 
@@ -122,6 +123,36 @@ def rayleigh(rng, scale=0.7):
     return values
 
 
+def saturations(prb):
+    """Run the model on one PRB and name the source lines of the model whose saturation clipped."""
+    clipped = set()
+    original = bittrue.sat
+
+    def logged(value, width):
+        result = original(value, width)
+        if np.any(np.asarray(result) != np.asarray(value)):
+            caller = inspect.getframeinfo(inspect.currentframe().f_back)
+            clipped.add(caller.code_context[0].strip())
+        return result
+
+    bittrue.sat = logged
+    try:
+        prb.expected()
+    finally:
+        bittrue.sat = original
+    return clipped
+
+
+def columns(vectors):
+    """Channel matrix whose first layers are the given complex columns, rounded and limited to 16 bits."""
+    H = np.zeros((NUM_ANT, MAX_LAYERS, 2), dtype=np.int64)
+    for layer, vector in enumerate(vectors):
+        for antenna in range(NUM_ANT):
+            H[antenna, layer, 0] = min(max(int(round(vector[antenna].real)), -32768), 32767)
+            H[antenna, layer, 1] = min(max(int(round(vector[antenna].imag)), -32768), 32767)
+    return H
+
+
 def compare(dut, prb, word, check_flags=True):
     """Compare one result word with the model, field by field."""
     state, erased = prb.expected()
@@ -182,6 +213,8 @@ class Bench:
         self.events = []
         self.ended = 0
         self.prb_done = 0
+        self.auto_commit = 1
+        self.script = deque()
 
     async def start(self):
         dut = self.dut
@@ -230,7 +263,12 @@ class Bench:
                 offered_recompute.recompute = True
             dut.recompute_valid.value = int(offered_recompute is not None)
             dut.recompute_data.value = offered_recompute.info_word() if offered_recompute is not None else 0
-            dut.qr_ready.value = int(self.rng.random() < self.ready_rate)
+            if self.script:
+                ready, self.auto_commit, self.ended = self.script.popleft()
+            else:
+                ready = int(self.rng.random() < self.ready_rate)
+            dut.qr_ready.value = ready
+            dut.auto_commit.value = self.auto_commit
             dut.ended.value = self.ended
 
             await ReadOnly()
@@ -432,3 +470,77 @@ async def test_recompute(dut):
     compare(dut, redo, bench.results[1])
     await bench.wait_idle()
     dut._log.info("recompute went first, result order %s", order)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_commit_behind_ended_head(dut):
+    """A commit for the second list entry in the cycle in which the head entry's job ends."""
+    rng = random.Random(707)
+    bench = Bench(dut, rng, ready_rate=0.0)
+    await bench.start()
+    head = Prb(random_job(rng, 4), 0, 0, rayleigh(rng), rng.randrange(1, 65536), seq=3)
+    second = Prb(random_job(rng, 4), 1, 1, rayleigh(rng), rng.randrange(1, 65536), seq=4)
+    redo = Prb(random_job(rng, 4), 2, 2, rayleigh(rng), rng.randrange(1, 65536), seq=6)
+    bench.store(redo)
+    bench.pending.extend([head, second])
+
+    # Hold both results until the second one waits behind the first
+    while second.number not in bench.accepted:
+        await RisingEdge(dut.clk)
+    await ClockCycles(dut.clk, 3 * CYCLE_BUDGET)
+    assert not bench.results, "a result was taken while the output stalled"
+
+    # Take the head result uncommitted, then commit the second as the head's job ends
+    bench.script.extend([(1, 0, 0), (1, 1, 1 << head.seq)])
+    await bench.wait_results(2)
+    bench.ready_rate = 1.0
+    compare(dut, head, bench.results[0])
+    compare(dut, second, bench.results[1])
+    dut._log.info("second PRB committed in the cycle the head job ended")
+
+    # A recompute replays every uncommitted entry, and there must be none
+    bench.recompute.append((bench.cycle + 10, redo))
+    await bench.wait_results(3)
+    await ClockCycles(dut.clk, 3 * CYCLE_BUDGET)
+    numbers = [unpack(INFO_FIELDS, unpack(STATE_FIELDS, word)["info"])["prb"] for word in bench.results]
+    assert numbers == [0, 1, 2], f"results for PRBs {numbers}, expected 0, 1 and the recompute 2"
+    compare(dut, redo, bench.results[2])
+    bench.ended = 0
+    await bench.wait_idle()
+    dut._log.info("recompute after the commit replayed nothing, results %s", numbers)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_saturation(dut):
+    """Channels that drive the column update and the shift vector into saturation."""
+    rng = random.Random(808)
+    bench = Bench(dut, rng, gnt_rate=0.8, ready_rate=0.7)
+    await bench.start()
+
+    # The pivot has the smallest norm, and the rest of the column it projects from is full scale
+    pivot = np.array([-10000.0] + [4472.0] * 7)
+    parallel = np.full(NUM_ANT, 1000.0 + 1000.0j)
+    cases = [
+        ("full scale", 2, [np.full(NUM_ANT, 32767 + 32767j)] * 2, "shift vector"),
+        ("parallel at +45 degrees", 3, [parallel] + [parallel * 32 * np.exp(0.25j * np.pi)] * 2, "shift vector"),
+        ("parallel at +135 degrees", 3, [parallel] + [parallel * 32 * np.exp(0.75j * np.pi)] * 2, "shift vector"),
+        ("parallel at -135 degrees", 3, [parallel] + [parallel * 32 * np.exp(-0.75j * np.pi)] * 2, "shift vector"),
+        ("residual above, real", 2, [pivot, np.full(NUM_ANT, 32767.0)], "update"),
+        ("residual below, real", 2, [pivot, np.full(NUM_ANT, -32768.0)], "update"),
+        ("residual above, imaginary", 2, [pivot * 1j, np.full(NUM_ANT, 32767j)], "update"),
+        ("residual below, imaginary", 2, [pivot * 1j, np.full(NUM_ANT, -32768j)], "update"),
+        ("residual, eight layers", 8, [pivot, np.full(NUM_ANT, 32767.0)] + [np.full(NUM_ANT, 20000j)] * 6, "update"),
+    ]
+    sites = {"update": "- rnd(prod", "shift vector": "np.sum(R[k, k:"}
+
+    prbs = []
+    for index, (name, layers, vectors, site) in enumerate(cases):
+        job = Job(layers=layers, mods=(0,) * MAX_LAYERS, llr_scale=rng.randrange(1, 256))
+        prb = Prb(job, index, index % 8, columns(vectors), 1)
+        clipped = saturations(prb)
+        assert any(sites[site] in line for line in clipped), f"{name}: the model does not saturate the {site}"
+        prbs.append(prb)
+    await run_prbs(dut, bench, prbs)
+    for (name, layers, _, site), prb in zip(cases, prbs):
+        dut._log.info("%-28s %d layers: %s saturated, match", name, layers, site)
+    await bench.wait_idle()
