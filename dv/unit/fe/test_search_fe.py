@@ -52,6 +52,7 @@ class Bench:
         self.expected_free = []
         self.ended = 0
         self.starts = []
+        self.y0_cycles = []
         self.events = []
         self.recomputes = []
         self.lenient = set()
@@ -68,8 +69,8 @@ class Bench:
         dut = self.dut
         Clock(dut.clk, 2, unit="ns").start()
         for name in ("re_valid", "re_data", "state_avail", "state_rvalid", "state_rdata",
-                     "state_perr", "chan_free_ready", "recompute_ready", "llr_bank_free",
-                     "stage_free", "tok_ready", "y0_ready", "ended", "abort"):
+                     "state_perr", "state_repaired", "chan_free_ready", "recompute_ready",
+                     "llr_bank_free", "stage_free", "tok_ready", "y0_ready", "ended", "abort"):
             getattr(dut, name).value = 0
         dut.cfg.value = tw.pack(CFG, self.cfg)
         dut.rst_n.value = 0
@@ -78,7 +79,8 @@ class Bench:
 
     async def run(self, limit=TIMEOUT):
         dut = self.dut
-        reads = [None, None]
+        self.reads = [None, None]
+        self.read_word = None
         stage_valid = [[0, 0] for _ in range(LEVELS)]
         llr_valid = [0, 0]
         stage_words = [[{}, {}] for _ in range(LEVELS)]
@@ -112,29 +114,8 @@ class Bench:
                 re_valid = 0
                 idle = 0
 
-            # State buffer: reads, pops and invalidation
-            head = self.entries[0] if self.entries else None
-            returned = reads.pop(0)
-            rd_en = int(dut.state_rd_en.value)
-            reads.append(int(dut.state_rd_addr.value) if rd_en else None)
-            if rd_en:
-                assert head is not None and head.complete, "read without an available entry"
-            pop = int(dut.state_pop.value)
-            invalidate = int(dut.state_invalidate.value)
-            read_word = None
-            if returned is not None and head is None:
-                read_word = (0, 0)
-            elif returned is not None:
-                hit = head.attempt < len(head.hits) and returned in head.hits[head.attempt]
-                read_word = (head.words.get(returned, 0), int(hit))
-            if invalidate:
-                head.complete = False
-            if pop:
-                self.entries.pop(0)
-            if int(dut.recompute_valid.value) and int(dut.recompute_ready.value):
-                self.recomputes.append(tw.unpack(tw.PRB_INFO, int(dut.recompute_data.value)))
-                head.attempt += 1
-                head.redo_at = cycle + 20
+            # State buffer: reads, pops, invalidation and recompute requests
+            self.sample_state(cycle)
 
             # Channel entries freed
             if int(dut.chan_free_valid.value) and int(dut.chan_free_ready.value):
@@ -185,6 +166,7 @@ class Bench:
                     expected = {"y0": [0] * 16}
                 assert got == expected, f"y0 word {y0_index}: {got} != {expected}"
                 y0_index += 1
+                self.y0_cycles.append(cycle)
                 idle = 0
             # A closing token with state releases its bank at each consumer once that one holds it
             while pipe and pipe[0][0] <= cycle:
@@ -247,20 +229,7 @@ class Bench:
                     if entry.hold and entry.first_re == re_index and entry.release_at is None:
                         entry.release_at = cycle + entry.hold
             dut.re_valid.value = re_valid
-            for entry in self.entries[:1]:
-                if not entry.complete and getattr(entry, "redo_at", None) and cycle >= entry.redo_at:
-                    entry.complete = True
-                    entry.redo_at = None
-            available = bool(self.entries) and self.entries[0].complete
-            if available and self.entries[0].hold:
-                entry = self.entries[0]
-                available = entry.release_at is not None and cycle >= entry.release_at
-                if available and entry.available_at is None:
-                    entry.available_at = cycle
-            dut.state_avail.value = int(available)
-            dut.state_rvalid.value = int(read_word is not None)
-            dut.state_rdata.value = read_word[0] if read_word else 0
-            dut.state_perr.value = read_word[1] if read_word else 0
+            self.drive_state(cycle)
             dut.chan_free_ready.value = int(self.rng.random() < 0.7)
             dut.recompute_ready.value = int(self.rng.random() < 0.5)
             dut.tok_ready.value = int(self.rng.random() >= self.tok_stall)
@@ -278,6 +247,53 @@ class Bench:
             await RisingEdge(dut.clk)
         assert int(dut.busy.value) == 0, "front end still busy"
         self.dut._log.info("%d tokens and y0 words match", tok_index)
+
+    def sample_state(self, cycle):
+        """Model of the state buffer: the read port, pops, invalidation and recompute requests."""
+        dut = self.dut
+        head = self.entries[0] if self.entries else None
+        returned = self.reads.pop(0)
+        rd_en = int(dut.state_rd_en.value)
+        self.reads.append(int(dut.state_rd_addr.value) if rd_en else None)
+        if rd_en:
+            assert head is not None and head.complete, "read without an available entry"
+        pop = int(dut.state_pop.value)
+        invalidate = int(dut.state_invalidate.value)
+        self.read_word = None
+        if returned is not None and head is None:
+            self.read_word = (0, 0, 0)
+        elif returned is not None:
+            hit = head.attempt < len(head.hits) and returned in head.hits[head.attempt]
+            word = head.words.get(returned, 0)
+            # A header word read with an error comes back from the buffer's intact copy
+            repaired = int(hit and returned < tw.SA_HDR + tw.HDR_WORDS_USED)
+            self.read_word = (word, int(hit), repaired)
+        if invalidate:
+            head.complete = False
+        if pop:
+            self.entries.pop(0)
+        if int(dut.recompute_valid.value) and int(dut.recompute_ready.value):
+            self.recomputes.append(tw.unpack(tw.PRB_INFO, int(dut.recompute_data.value)))
+            head.attempt += 1
+            head.redo_at = cycle + 20
+
+    def drive_state(self, cycle):
+        dut = self.dut
+        for entry in self.entries[:1]:
+            if not entry.complete and getattr(entry, "redo_at", None) and cycle >= entry.redo_at:
+                entry.complete = True
+                entry.redo_at = None
+        available = bool(self.entries) and self.entries[0].complete
+        if available and self.entries[0].hold:
+            entry = self.entries[0]
+            available = entry.release_at is not None and cycle >= entry.release_at
+            if available and entry.available_at is None:
+                entry.available_at = cycle
+        dut.state_avail.value = int(available)
+        dut.state_rvalid.value = int(self.read_word is not None)
+        dut.state_rdata.value = self.read_word[0] if self.read_word else 0
+        dut.state_perr.value = self.read_word[1] if self.read_word else 0
+        dut.state_repaired.value = self.read_word[2] if self.read_word else 0
 
     def check_load(self, consumer, words, erase, bank, tag):
         queue = self.expected_loads.setdefault(consumer, [])
@@ -321,12 +337,15 @@ def zero_prb_flags():
 
 def add_prb(bench, rng, job, prb, count, bank, chan_entry, first_prb=False, last_prb=False,
             header_erased=False, erased_res=(), hits=(), second_hit=False, erase_from=None,
-            hold=0, after_abort=False, with_res=True):
-    """Queue one PRB: its state entry, REs and every expected output."""
+            hold=0, after_abort=False, with_res=True, adjust=None, ys=None):
+    """Queue one PRB: its state entry, REs and every expected output. adjust may change the
+    state before it is stored, and ys replaces the received vectors."""
     generator = np.random.default_rng(rng.randint(0, 1 << 30))
     H = stimulus.rayleigh_channel(generator, job.layers)
     case = stimulus.transmit(generator, H, job, 20.0, count)
     state = bt.prepare(case.H_q, case.nvar_q, job, erased=header_erased)
+    if adjust is not None:
+        adjust(state)
     flags = {"erased": int(header_erased), "rank_def": int(state.rank_def),
              "capped": int(state.prb_capped), "recomputed": 0}
     words = tw.state_words(state, job, prb=prb, chan_entry=chan_entry, flags=flags)
@@ -353,7 +372,7 @@ def add_prb(bench, rng, job, prb, count, bank, chan_entry, first_prb=False, last
     bench.expected_loads.setdefault(("llr",), []).append(
         (dict(tw.llr_words(words)), int(erase_banks or erase_from is not None), bank, tag))
     for re_idx in range(count if with_res else 0):
-        y = case.y_q[re_idx]
+        y = case.y_q[re_idx] if ys is None else ys[re_idx]
         erased = re_idx in erased_res or erase_banks
         y0, y_red = bt.frontend(state, y)
         first = re_idx == 0
@@ -536,7 +555,10 @@ async def test_busy_without_state(dut):
     add_marker(bench, dead, 1)
     await bench.run()
     dut._log.info("busy high in all %d cycles with a token or y0 word inside", bench.busy_cycles)
-    assert bench.busy_cycles > len(bench.expected_tokens) * 8, "tokens did not stay inside long enough"
+    stays = [leave - start for start, leave in zip(bench.starts, bench.y0_cycles)]
+    dut._log.info("each RE stayed %d to %d cycles from its start to its y0 word", min(stays), max(stays))
+    assert len(stays) == len(bench.expected_tokens), f"{len(stays)} of {len(bench.expected_tokens)} REs timed"
+    assert min(stays) >= 8, "an RE did not stay inside long enough"
 
 
 @cocotb.test(timeout_time=100, timeout_unit="us")
@@ -675,3 +697,56 @@ async def test_header_hit_first(dut):
     assert (request["job"]["seq"], request["job"]["tag"], request["prb"], request["chan_entry"]) == \
         (job.seq, job.tag, 5, 3), "recompute request does not name the PRB"
     assert request["recompute"]
+
+
+Q_MAX = (1 << 17) - 1
+Y_MAX = (1 << 15) - 1
+Y_MIN = -(1 << 15)
+
+
+def full_scale_state(qh, qh_red, s, s_red):
+    """Every coefficient of Qh and Qh_red set to one value, and s and s_red to another."""
+    def adjust(state):
+        state.Qh = np.tile(np.array(qh, dtype=np.int64), (8, 8, 1))
+        state.Qh_red = np.tile(np.array(qh_red, dtype=np.int64), (8, 8, 1))
+        state.s = np.tile(np.array(s, dtype=np.int64), (8, 1))
+        state.s_red = np.tile(np.array(s_red, dtype=np.int64), (8, 1))
+    return adjust
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_full_scale(dut):
+    """Full-scale coefficients and received vectors drive every row of y0 and y_red into both
+    saturation bounds, in the real and the imaginary part."""
+    bench = Bench(dut, seed=31, watermark=0xFFFF)
+    await bench.start()
+    rng = random.Random(3111)
+    job = Job(layers=8, mods=(3,) * 8, m=8, c=64, tag=12, seq=1)
+    vectors = [
+        [(Y_MAX, 0)] * 8, [(Y_MIN, 0)] * 8, [(0, Y_MAX)] * 8, [(0, Y_MIN)] * 8,
+        [(Y_MAX, Y_MAX)] * 8, [(Y_MIN, Y_MIN)] * 8, [(Y_MAX, Y_MIN)] * 8,
+        [(rng.choice((Y_MIN, Y_MAX)), rng.choice((Y_MIN, Y_MAX))) for _ in range(8)],
+    ]
+    cases = [
+        ((Q_MAX, 0), (-Q_MAX - 1, 0), (0, 0), (0, 0)),
+        ((Q_MAX, Q_MAX), (-Q_MAX - 1, Q_MAX), (Q_MAX, -Q_MAX - 1), (-Q_MAX - 1, Q_MAX)),
+        ((-Q_MAX - 1, -Q_MAX - 1), (0, Q_MAX), (0, 0), (Q_MAX, Q_MAX)),
+    ]
+    for prb, (qh, qh_red, s, s_red) in enumerate(cases):
+        add_prb(bench, rng, job, prb, len(vectors), prb % 2, prb, first_prb=prb == 0,
+                last_prb=prb == len(cases) - 1, adjust=full_scale_state(qh, qh_red, s, s_red),
+                ys=vectors)
+    for token in bench.expected_tokens:
+        token["flags"]["tightened"] = 0
+
+    # Count the saturated values the model expects in each part, so the test cannot pass on
+    # unsaturated data
+    bound = (1 << 17) - 1
+    for part, name in enumerate(("real", "imaginary")):
+        values = [value for token in bench.expected_y0 for value in token["y0"][part::2]]
+        values += [value for token in bench.expected_tokens for value in token["yred"][part::2]]
+        high = sum(value == bound for value in values)
+        low = sum(value == -bound - 1 for value in values)
+        dut._log.info("model, %s parts: %d at the upper bound, %d at the lower bound", name, high, low)
+        assert high > 0 and low > 0, f"the {name} parts do not reach both bounds"
+    await bench.run()
