@@ -55,21 +55,26 @@ class JobResult:
         return [beat for re in self.res for beat in out_beats(re)]
 
 
-def prb_state(job, prb, recomputed=None):
+def prb_state(job, prb, recomputed=None, erased=None):
     # an erased channel skips the arithmetic, a second state parity hit erases the PRB
-    erased = prb.ch_erased or prb.state_parity >= 2
+    if erased is None:
+        erased = prb.state_parity >= 2
+    erased = bool(prb.ch_erased or erased)
     if recomputed is None:
         recomputed = prb.state_parity >= 1
     return bt.prepare(prb.H, prb.nvar, job, erased=erased, recomputed=bool(recomputed))
 
 
 def run_job(job, prbs, cfg=None, tightened=None, aborted_from=None, accepted=None,
-            recomputed=None):
+            recomputed=None, prb_erased=None):
     """Expected output REs and completion record of one job.
 
     tightened: per-RE flags in job order (taken from the output), or None.
     recomputed: per-PRB recomputed flags in job order (taken from the output), or None to
     take them from the injected state parity hits.
+    prb_erased: per-PRB erased flags in job order (taken from the output), or None to erase
+    only on a second state parity hit. A recompute ended by its swap cap erases the PRB
+    when a consumer was loaded before the hit, which only the output shows.
     aborted_from, accepted: an abort lets REs 0 .. aborted_from-1 leave normally and
     REs aborted_from .. accepted-1 leave erased with the aborted flag.
     """
@@ -90,7 +95,8 @@ def run_job(job, prbs, cfg=None, tightened=None, aborted_from=None, accepted=Non
         if start >= leaving:
             break
         number = job.first_prb + index
-        state = prb_state(job, prb, None if recomputed is None else recomputed[index])
+        state = prb_state(job, prb, None if recomputed is None else recomputed[index],
+                          None if prb_erased is None else prb_erased[index])
         states.append(state)
         live = max(0, min(RE_PER_PRB, cut - start))
         erased_res = np.zeros(RE_PER_PRB, dtype=bool)

@@ -149,3 +149,38 @@ def test_recomputed_flags_from_output():
     assert [re.llr for re in again.res[144:]] == [re.llr for re in plain.res[144:]]
     prbs[0].state_parity = 1
     assert transaction.run_job(job, prbs).res[0].capped
+
+
+def test_capped_recompute_erased_from_output():
+    rng = np.random.default_rng(106)
+    job = Job(layers=8, mods=(2,) * 8, tag=9, first_prb=40, prb_count=2, lll_en=1, delta=99,
+              swap_cap=255)
+
+    # Draw a PRB that the recompute cap ends
+    for trial in range(200):
+        H = stimulus.rayleigh_channel(rng, 8)
+        H[:, 1:] = H[:, 1:] + rng.uniform(0, 3) * H[:, :1]
+        case = stimulus.transmit(rng, H / 4, job, 23.0, stream.RE_PER_PRB)
+        if bt.prepare(case.H_q, case.nvar_q, job).swaps > bt.RECOMPUTE_CAP:
+            break
+    prbs = [PrbInput(H=case.H_q, nvar=case.nvar_q, y=case.y_q, state_parity=1),
+            make_prbs(rng, job, 1, ebn0_db=23.0)[0]]
+
+    # Keep the capped entry when the output shows the PRB as not erased
+    kept = transaction.run_job(job, prbs, recomputed=[True, True], prb_erased=[False, False])
+    assert kept.states[0].capped and not kept.states[0].erased
+    assert all(re.capped and re.recomputed and not re.erased for re in kept.res[:144])
+
+    # Erase every RE of the PRB when the output shows it erased
+    result = transaction.run_job(job, prbs, recomputed=[True, True], prb_erased=[True, False])
+    first = result.res[:144]
+    assert all(re.erased and re.prb_erased and re.recomputed for re in first)
+    assert not any(re.capped or re.rank_def or any(re.llr) for re in first)
+    assert all(re.recomputed and not re.erased for re in result.res[144:])
+    assert [re.llr for re in result.res[144:]] == [re.llr for re in kept.res[144:]]
+    record = result.record
+    assert record.erased_prbs == 1 and record.recomputed_prbs == 2 and record.capped_prbs == 0
+    assert record.erased_count == 144 and record.status == transaction.STATUS_FLAGGED
+
+    # Follow the injected hits when no flags are given
+    assert not transaction.run_job(job, prbs).res[0].erased
