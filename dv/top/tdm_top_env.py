@@ -63,6 +63,8 @@ class PrbData:
     erased: bool = False
     re_erased: bool = False
     recomputed: bool = False
+    may_recompute: bool = False
+    may_erase: bool = False
     erased_res: set = field(default_factory=set)
 
 
@@ -94,6 +96,17 @@ def random_job(rng, **fixed):
     )
     values.update(fixed)
     return Job(**values)
+
+
+def allow_replays(stims, job_index, prb_index, count=4):
+    """Let the PRBs that follow a state parity hit carry the recomputed flag.
+
+    A recompute drops and replays every PRB that is still in preprocessing, which is at
+    most four PRBs behind the one hit, in its own job or in later ones.
+    """
+    after = [prb for stim in stims[job_index:] for prb in stim.prbs][prb_index + 1:]
+    for prb in after[:count]:
+        prb.may_recompute = True
 
 
 def make_stimulus(job, seed, ebn0_db=20.0, channel=None, junk_columns=True, entry_power=None):
@@ -171,6 +184,9 @@ class PrbExpect:
         self.number = job_stim.job.first_prb + index
         self._states = {}
         self._normal = {}
+        self.output_taken = False
+        self.seen_recomputed = None
+        self.seen_erased = None
 
     def state_for(self, recomputed=False):
         """Model state of the PRB, with the recompute swap cap when the output says so."""
@@ -187,16 +203,30 @@ class PrbExpect:
 
     @property
     def erased(self):
-        return bool(self.stim.erased or self.state.erased)
+        return bool(self.stim.erased or self.state.erased or self.seen_erased)
 
-    def flags(self, recomputed_seen=None):
+    def take_output_flags(self, recomputed, erased):
+        """Keep the flags that only the output can tell from the PRB's first RE."""
+        if not self.output_taken:
+            self.output_taken = True
+            self.seen_recomputed = recomputed if self.stim.may_recompute else None
+            self.seen_erased = erased if self.may_erase_capped() else None
+
+    def may_erase_capped(self):
+        """A recompute ended by its own cap may erase the PRB, but never an uncapped one."""
+        return bool(self.stim.may_erase and self.job.swap_cap > bittrue.RECOMPUTE_CAP
+                    and self.state_for(True).capped)
+
+    def flags(self):
         """PRB flags in tuser. An RE-stream erasure leaves the state flags open."""
         recomputed = int(self.stim.recomputed)
+        if self.stim.may_recompute and self.seen_recomputed is not None:
+            recomputed = int(self.seen_recomputed)
         if self.erased:
             return {U_RANK_DEF: 0, U_CAPPED: 0, U_RECOMPUTED: recomputed, U_PRB_ERASED: 1}
         if self.stim.re_erased:
             return {}
-        state = self.state_for(recomputed if recomputed_seen is None else recomputed_seen)
+        state = self.state_for(recomputed)
         return {U_RANK_DEF: int(state.rank_def), U_CAPPED: int(state.prb_capped),
                 U_RECOMPUTED: recomputed, U_PRB_ERASED: 0}
 
@@ -342,7 +372,8 @@ class Scoreboard:
             want_bytes = [0] * job.bits
             flags[U_ERASED] = 1
         else:
-            prb_flags = prb.flags(recomputed)
+            prb.take_output_flags(recomputed, bit(first, U_PRB_ERASED))
+            prb_flags = prb.flags()
             flags.update(prb_flags)
             if expected.erased or prb.erased:
                 want_bytes = [0] * job.bits
@@ -439,6 +470,7 @@ class TopEnv:
         self.pushes = 0
         self.scoreboard = Scoreboard(self.log)
         self.stall_limit = 30000
+        self.last_record = None
 
     async def start(self, reset_cycles=8):
         dut = self.dut
@@ -677,6 +709,7 @@ class TopEnv:
         else:
             await self.wait_event(job_expect.done, 2000, f"REs of job tag {job_expect.job.tag}")
         want = job_expect.record()
+        self.last_record = record
         if record != want:
             differ = {key: (want[key], record[key]) for key in want if want[key] != record[key]}
             raise CheckError(f"completion record of tag {job_expect.job.tag} differs "

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 import tdm_regs as regs
-from tdm_top_env import CheckError, make_stimulus, random_job, setup
+from tdm_top_env import CheckError, allow_replays, make_stimulus, random_job, setup
 
 RECOVERY_LIMIT = 2000
 PRBS = 4
@@ -235,6 +235,7 @@ async def run_parity(dut, seed, name, arm, event_class):
         first.erased_res = {0}
     else:
         first.recomputed = True
+        allow_replays([stim], 0, 0)
     await env.write(regs.INJECT, arm)
     cycles = await timed_job(env, stim)
     events = await read_events(env)

@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles
 import tdm_regs as regs
 from tdm_model import bittrue, stimulus
 from tdm_model.job import Job
-from tdm_top_env import CheckError, make_stimulus, setup
+from tdm_top_env import CheckError, allow_replays, make_stimulus, setup
 from test_top_errors import clear_events, read_events, report_recovery, timed_job
 
 # Exponential transmit correlation and stimulus seed of the PRB with the most swaps found
@@ -63,15 +63,18 @@ async def test_parity_heavy_lll(dut):
     await clear_events(env)
     stim = heavy_stimulus(10)
     stim.prbs[0].recomputed = True
+    allow_replays([stim], 0, 0)
     await env.write(regs.INJECT, regs.INJECT_STATE_BUFFER)
     cycles = await timed_job(env, stim)
     events = await read_events(env)
     dut._log.info("state parity on the heavy PRB: idle after %d cycles, events %s", cycles, events)
     if events[regs.EV_PARITY_STATE] != 1:
         raise CheckError(f"state parity hit: event counts {events}")
-    if events[regs.EV_LLL_CAP] != 1:
-        raise CheckError(f"LLL_CAP count {events[regs.EV_LLL_CAP]}, expected 1 for the "
-                         f"recompute cap")
+    # Count one cap event for every PRB that left capped, the replayed PRB 1 included
+    capped = env.last_record["capped_prbs"]
+    if events[regs.EV_LLL_CAP] != capped or not 1 <= capped <= 2:
+        raise CheckError(f"LLL_CAP count {events[regs.EV_LLL_CAP]} with {capped} capped PRBs "
+                         f"in the record, expected one or two for the recompute cap")
     report_recovery(env, "state parity on a 67-swap PRB", cycles - reference)
 
     # Run the next job with pauses and backpressure
@@ -87,6 +90,7 @@ async def test_abort_during_recompute(dut):
     stim = heavy_stimulus(5)
     check_heavy(dut, stim)
     stim.prbs[0].recomputed = True
+    allow_replays([stim], 0, 0)
 
     # Arm the state buffer and start the job
     await clear_events(env)
