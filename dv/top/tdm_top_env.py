@@ -390,7 +390,8 @@ class Scoreboard:
         data = list(out.data)
         seen_bytes = data[:job.bits]
         if seen_bytes != want_bytes:
-            self._fail(expected, f"LLR bytes differ\n  expected {want_bytes}\n  seen     {seen_bytes}")
+            self._fail(expected, f"LLR bytes differ with tuser {first:#010x}\n  expected {want_bytes}\n"
+                       f"  seen     {seen_bytes}")
         if any(data[job.bits:]):
             self._fail(expected, "bytes past the RE's LLRs are not zero")
 

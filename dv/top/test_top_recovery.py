@@ -142,6 +142,149 @@ async def test_abort_during_recompute(dut):
     await env.finish()
 
 
+async def read_log(env):
+    """Pop every error log entry as (events, PRB, tag)."""
+    entries = []
+    while True:
+        word0 = await env.read(regs.LOG0)
+        if not word0 & regs.LOG0_VALID:
+            return entries
+        word1 = await env.read(regs.LOG1)
+        await env.write(regs.LOG_POP, 0)
+        entries.append((regs.field(word0, "LOG0_EVENTS"), regs.field(word1, "LOG1_PRB"),
+                        regs.field(word1, "LOG1_TAG")))
+
+
+async def check_hit(env, prb_number, tag):
+    # Exactly one state parity report, naming the PRB that was hit
+    hits = [entry for entry in await read_log(env) if entry[0] >> regs.EV_PARITY_STATE & 1]
+    env.log.info("state parity log entries (events, PRB, tag): %s", hits)
+    if [(prb, job_tag) for _, prb, job_tag in hits] != [(prb_number, tag)]:
+        raise CheckError(f"state parity log entries {hits}, expected one for PRB {prb_number} "
+                         f"of tag {tag}")
+
+
+def replay_stimulus(tag):
+    # Put the heavy PRB last, behind a PRB that needs 26 swaps
+    stim = heavy_stimulus(tag)
+    stim.prbs.reverse()
+    return stim
+
+
+@cocotb.test()
+async def test_replay_delay(dut):
+    env = await setup(dut, 309, input_gaps=0.0, backpressure=0.0)
+    env.limit_cycles(200000)
+
+    # Check with the model that the last PRB is the heavy one
+    reference_stim = replay_stimulus(1)
+    last = reference_stim.prbs[1]
+    swaps = [bittrue.prepare(prb.H_q, prb.nvar_q, reference_stim.job).swaps
+             for prb in reference_stim.prbs]
+    capped = bittrue.prepare(last.H_q, last.nvar_q, reference_stim.job, recomputed=True)
+    dut._log.info("model: PRBs take %s swaps, the last one %d when replayed (capped %d)",
+                  swaps, capped.swaps, capped.capped)
+    if swaps[1] < HEAVY_SWAPS_MIN or not capped.capped:
+        raise CheckError(f"the last PRB takes {swaps[1]} swaps, expected at least {HEAVY_SWAPS_MIN}")
+
+    # Time the clean job
+    reference = await timed_job(env, reference_stim)
+    dut._log.info("clean job: idle after %d cycles", reference)
+
+    # Hit the header of the first PRB, which is loaded while the last one is reduced
+    await clear_events(env)
+    stim = replay_stimulus(10)
+    stim.prbs[0].recomputed = True
+    stim.prbs[1].recomputed = True
+    await env.write(regs.INJECT, regs.INJECT_STATE_BUFFER)
+    cycles = await timed_job(env, stim)
+    events = await read_events(env)
+    record = env.last_record
+    dut._log.info("state parity on PRB %d with PRB %d in tdm_lll: idle after %d cycles, "
+                  "events %s, %d capped PRBs", stim.job.first_prb, stim.job.first_prb + 1,
+                  cycles, events, record["capped_prbs"])
+    await check_hit(env, stim.job.first_prb, stim.job.tag)
+    if events[regs.EV_LLL_CAP] != record["capped_prbs"] or events[regs.EV_PARITY_STATE] != 1:
+        raise CheckError(f"event counts {events} with {record['capped_prbs']} capped PRBs")
+    report_recovery(env, "replay of a 67-swap PRB behind a recompute", cycles - reference)
+
+    # Run the next job bit-exact with pauses and backpressure
+    env.set_pauses(0.2, 0.3)
+    await env.run_job(make_stimulus(heavy_job(31, 1).with_(first_prb=9), 310, ebn0_db=23.0))
+    await env.finish()
+
+
+async def commit_cycle(env, stim):
+    """Run a clean job and return the cycle after its start at which PRB 0 commits."""
+    await env.write(regs.PERF_CLEAR, 0)
+    await env.push(stim.job)
+    job_expect = env.expect(stim)
+    start = env.cycle
+    env.send(stim)
+    while not await env.read(regs.PERF_LLL_PRBS):
+        if env.cycle - start > 20000:
+            raise CheckError("PRB 0 not finished by tdm_lll within 20000 cycles")
+    committed = env.cycle - start
+    await env.wait_idle(limit=60000)
+    cycles = env.cycle - start
+    await env.check_record(job_expect)
+    return committed, cycles
+
+
+async def late_hit(env, stim, delay):
+    """Arm the state buffer a fixed time after the job starts and time the job to idle."""
+    await env.push(stim.job)
+    job_expect = env.expect(stim)
+    start = env.cycle
+    env.send(stim)
+    await ClockCycles(env.dut.clk, delay)
+    await env.write(regs.INJECT, regs.INJECT_STATE_BUFFER)
+    await env.wait_idle(limit=60000)
+    cycles = env.cycle - start
+    await env.check_record(job_expect)
+    return job_expect, cycles
+
+
+@cocotb.test()
+async def test_capped_recompute_erase(dut):
+    env = await setup(dut, 311, input_gaps=0.0, backpressure=0.0)
+    env.limit_cycles(300000)
+    stim = heavy_stimulus(1)
+    check_heavy(dut, stim)
+
+    # Find when the heavy PRB's entry commits
+    committed, reference = await commit_cycle(env, stim)
+    dut._log.info("clean job: PRB 0 committed %d cycles after the start, idle after %d",
+                  committed, reference)
+
+    # Corrupt a word near the end of the entry, which only later consumers read
+    erased_runs = 0
+    for index, words_before_commit in enumerate((100, 180)):
+        await clear_events(env)
+        tag = 20 + index
+        stim = heavy_stimulus(tag)
+        stim.prbs[0].recomputed = True
+        stim.prbs[0].may_erase = True
+        allow_replays([stim], 0, 0)
+        job_expect, cycles = await late_hit(env, stim, committed - words_before_commit)
+        events = await read_events(env)
+        erased = bool(job_expect.prbs[0].seen_erased)
+        dut._log.info("hit %d words before the commit: PRB 0 erased %d, idle after %d cycles, "
+                      "events %s", words_before_commit, erased, cycles, events)
+        await check_hit(env, stim.job.first_prb, tag)
+        erased_runs += erased
+        report_recovery(env, f"capped recompute {words_before_commit} words before the commit",
+                        cycles - reference)
+    if not erased_runs:
+        raise CheckError("no hit after the front end load erased the capped PRB")
+
+    # Run the same data clean, then another job, both bit-exact
+    env.set_pauses(0.2, 0.3)
+    await env.run_job(heavy_stimulus(30))
+    await env.run_job(make_stimulus(heavy_job(31, 1).with_(first_prb=11), 312, ebn0_db=23.0))
+    await env.finish()
+
+
 def small_job(tag, first_prb):
     return Job(layers=2, mods=(1, 2) + (0,) * 6, m=4, c=32, tag=tag, first_prb=first_prb,
                prb_count=2)
