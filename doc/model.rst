@@ -373,18 +373,19 @@ Accuracy
 ``dv/model/accuracy.py`` measures the hard-decision BER of the bit-true model at the
 operating ``C`` and of QRM-MLD with the thesis' M on the same bits. A positive LLR
 decides bit 0. The ratio is the model's error count over the baseline's. A point is met
-when the model makes at most the limit (1.5 at 4x4, 4 at 8x8) times the baseline's
-errors, so a point where the baseline makes no error is met only when the model makes
-none either. Every point with fewer than 100 errors from either detector is named, and
-misses are printed on a list. The exit status is 1 when there is a miss.
+when the baseline errs and the model makes at most the limit (1.5 at 4x4, 4 at 8x8) times
+its errors. A point where the model errs and the baseline does not is a miss. Where
+neither detector errs, the ratio is not resolved, and the script reports the point as
+unresolved with an upper bound on the BER instead. Every point with fewer than 100 errors
+from either detector is named, and misses are printed on a list. The exit status is 1
+when there is a miss.
 
 You run the full measurement with ``make accuracy``, which calls
 ``python3 dv/model/accuracy.py --full`` (3,000 channel draws or 48,000 vectors per point,
 the size of the operating-point study). ``python3 dv/model/accuracy.py --quick`` is the
 quick mode of a few seconds that the test suite runs. ``--channels``, ``--seed`` and
-``--workers`` are also accepted. Where neither detector errs, the script prints the
-rule-of-three bound, the BER below which both detectors lie with 95 % confidence
-(3 over the bit count).
+``--workers`` are also accepted. The bound of an unresolved point is the rule-of-three
+bound, the BER below which both detectors lie with 95 % confidence (3 over the bit count).
 
 The results below were measured with ``make accuracy`` (seed 1, 48,000 vectors per point,
 run as ``accuracy.py --full --workers 4``, 8 minutes on a shared 8-core machine). The
@@ -411,7 +412,7 @@ one-half correction of the final size reduction.
      - 0
      - BER of both below 7.8e-6
      - 1.5
-     - met
+     - unresolved
    * - 4x4 16QAM 21 dB
      - 0.5
      - 16
@@ -420,7 +421,7 @@ one-half correction of the final size reduction.
      - 0
      - BER of both below 3.9e-6
      - 1.5
-     - met
+     - unresolved
    * - 4x4 64QAM 26 dB
      - 0.5
      - 64
@@ -429,7 +430,7 @@ one-half correction of the final size reduction.
      - 0
      - BER of both below 2.6e-6
      - 1.5
-     - met
+     - unresolved
    * - 8x8 QPSK 13 dB
      - 0.5
      - 16
@@ -438,7 +439,7 @@ one-half correction of the final size reduction.
      - 0
      - BER of both below 3.9e-6
      - 4
-     - met
+     - unresolved
    * - 8x8 16QAM 18 dB
      - 0.5
      - 64
@@ -447,7 +448,7 @@ one-half correction of the final size reduction.
      - 0
      - BER of both below 2.0e-6
      - 4
-     - met
+     - unresolved
    * - 8x8 64QAM 23 dB
      - 4.0
      - 128
@@ -458,8 +459,9 @@ one-half correction of the final size reduction.
      - 4
      - missed
 
-At five points neither detector erred, so the ratio is not resolved there and only the
-bound above is known. At 8x8 64QAM 23 dB the target is missed. The 103 model errors fall
+At five points neither detector erred, so the ratio is not resolved there. The table gives
+the bound instead, and more vectors are needed before those points can be called met. At
+8x8 64QAM 23 dB the target is missed. The 103 model errors fall
 in 4 REs of 2 channel draws (draws 2615 and 2627, with condition numbers of ``H`` of 135
 and 284), each of those REs losing 24 to 28 of its 48 bits. On the same draws the
 floating-point detector with the same ``M``, ``C`` and LLL, and QRM-MLD, make no error,

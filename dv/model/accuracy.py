@@ -12,9 +12,10 @@ from tdm_model import sweep  # noqa: E402
 
 
 def verdict(model_errors, qrm_errors, limit):
+    # Without an error from either detector the ratio is unknown, so only a bound is given
     if qrm_errors == 0:
-        return model_errors == 0
-    return model_errors <= limit * qrm_errors
+        return "unresolved" if model_errors == 0 else "MISS"
+    return "met" if model_errors <= limit * qrm_errors else "MISS"
 
 
 def main():
@@ -46,20 +47,20 @@ def main():
         qrm_errors = tally.qrm_errors
         limit = sweep.ACCURACY_LIMIT[layers]
         ratio = f"{model_errors / qrm_errors:7.2f}" if qrm_errors else f"{'-':>7}"
-        met = verdict(model_errors, qrm_errors, limit)
+        result = verdict(model_errors, qrm_errors, limit)
         name = sweep.point_name(point)
         print(f"{name:>18} {c / 16:5.2f} {fm.QRM_M[layers][mod]:5d} {tally.bits:10d} {model_errors:9d} "
               f"{model_errors / tally.bits:10.2e} {qrm_errors:7d} {qrm_errors / tally.bits:10.2e} "
-              f"{ratio} {limit:5.1f}  {'met' if met else 'MISS'} ({time.monotonic() - start:.0f} s)",
+              f"{ratio} {limit:5.1f}  {result} ({time.monotonic() - start:.0f} s)",
               flush=True)
-        if not met:
+        if result == "MISS":
             misses.append(f"{name}: model {model_errors} errors, QRM-MLD {qrm_errors} errors "
                           f"in {tally.bits} bits, limit {limit}x")
         if min(model_errors, qrm_errors) < 100:
             thin.append(name)
         if model_errors == 0 and qrm_errors == 0:
-            bounds.append(f"{name}: BER below {3 / tally.bits:.1e} for both detectors "
-                          f"(rule of three, 95 %, {tally.bits} bits)")
+            bounds.append(f"{name}: ratio unresolved, BER below {3 / tally.bits:.1e} for both "
+                          f"detectors (rule of three, 95 %, {tally.bits} bits)")
 
     print()
     if thin:

@@ -18,7 +18,8 @@ def test_accuracy_quick():
     assert result.returncode == 0, result.stderr
     lines = [line for line in result.stdout.splitlines() if " dB " in line]
     assert len(lines) == 6
-    assert all(line.rstrip().split()[-3] in ("met", "MISS") for line in lines)
+    assert all(line.rstrip().split()[-3] in ("met", "unresolved", "MISS")
+               for line in lines)
     assert "misses: none" in result.stdout
 
 
