@@ -11,8 +11,8 @@ module tdm_lll
   tdm_ctl_if.unit            ctl
 );
 
-  // A recomputed PRB gets at most this many swaps, so that a parity hit on a PRB that needs
-  // many swaps still recovers within the specification's limit
+  // A recomputed PRB, and every PRB replayed behind it, gets at most this many swaps, so that
+  // a parity hit on a PRB that needs many swaps still recovers within the specification's limit
   localparam logic [CAP_W-1:0] RECOMPUTE_SWAP_CAP = CAP_W'(16);
 
   // Input PRB, kept for the writer while the engine works on it
@@ -55,6 +55,7 @@ module tdm_lll
   logic [SEQ_W-1:0] writer_seq;
   logic [PRB_W-1:0] writer_prb;
   tdm_state_hdr_t out_hdr;
+  logic recompute_capped;
 
   // Per-PRB cycle count, read by the testbench for the performance figures
   /* verilator lint_off UNUSEDSIGNAL */
@@ -70,7 +71,7 @@ module tdm_lll
   assign held_dead = ctl.ended[held.info.job.seq];
   assign qr_i.ready = core_idle && !held_valid;
   assign in_start = in_take && !in_dead && !pre.flush;
-  assign in_cap = (in_data.info.recompute && in_data.info.job.swap_cap > RECOMPUTE_SWAP_CAP)
+  assign in_cap = (in_data.info.flags.recomputed && in_data.info.job.swap_cap > RECOMPUTE_SWAP_CAP)
                   ? RECOMPUTE_SWAP_CAP : in_data.info.job.swap_cap;
 
   // Take the next PRB unless its job has ended or tdm_qr flushes
@@ -130,6 +131,11 @@ module tdm_lll
     out_hdr.gain = held.gain;
   end
 
+  // Flag a loop that the recompute cap ended below the descriptor's cap, because its result
+  // differs from the first one and the front end must not mix the two
+  assign recompute_capped = core_capped && held.info.flags.recomputed
+                         && (held.info.job.swap_cap > RECOMPUTE_SWAP_CAP);
+
   tdm_lll_writer u_writer (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -137,6 +143,7 @@ module tdm_lll
     .hdr_in     (out_hdr),
     .erased_in  (held.info.flags.erased),
     .redo_in    (held.info.recompute),
+    .recompute_capped_in (recompute_capped),
     .r_in       (held.r),
     .qh_in      (held.qh),
     .s_in       (held.s),

@@ -10,6 +10,7 @@ module tdm_lll_writer
   input  tdm_state_hdr_t                                hdr_in,
   input  logic                                          erased_in,
   input  logic                                          redo_in,
+  input  logic                                          recompute_capped_in,
   input  tdm_cval_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0]    r_in,
   input  tdm_cval_t [MAX_LAYERS-1:0][NUM_ANT-1:0]       qh_in,
   input  tdm_cval_t [MAX_LAYERS-1:0]                    s_in,
@@ -40,6 +41,10 @@ module tdm_lll_writer
   localparam int unsigned GROUP_W = SADDR_W - 3;
   localparam int unsigned HDR_PAD = HDR_WORDS * SWORD_W;
   localparam logic [SADDR_W-1:0] LAST_ADDR = SADDR_W'(STATE_WORDS - 1);
+
+  // The recompute cap flag is kept in the first header bit above tdm_state_hdr_t, which the
+  // header copy of the state buffer also protects
+  localparam int unsigned RECOMPUTE_CAPPED_BIT = $bits(tdm_state_hdr_t);
 
   typedef enum logic [1:0] {
     WS_IDLE,
@@ -72,7 +77,7 @@ module tdm_lll_writer
 
   always_ff @(posedge clk) begin
     if (load) begin
-      hdr_bits <= HDR_PAD'(hdr_in);
+      hdr_bits <= HDR_PAD'(hdr_in) | (HDR_PAD'(recompute_capped_in) << RECOMPUTE_CAPPED_BIT);
       erased <= erased_in;
       seq <= hdr_in.info.job.seq;
       prb <= hdr_in.info.prb;

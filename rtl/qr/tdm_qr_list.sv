@@ -40,7 +40,12 @@ module tdm_qr_list
 
   assign list_next = list_head + LIST_W'(list_issued);
   assign list_tail = list_head + LIST_W'(list_count);
-  assign next_info = list_info[list_next];
+  // Mark a replayed PRB as recomputed, so that tdm_lll reduces it with the recompute cap
+  always_comb begin
+    next_info = list_info[list_next];
+    next_info.flags.recomputed = 1'b1;
+  end
+
   assign next_dead = list_dead[list_next];
   assign pending = (list_issued != list_count);
   assign full = (list_count == LIST_COUNT_W'(LIST_DEPTH));

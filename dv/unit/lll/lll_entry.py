@@ -20,6 +20,10 @@ SA_T = 288
 SA_RCP_RED = 352
 SA_REG = 360
 
+# Width of tdm_state_hdr_t, and the recompute cap of tdm_lll
+HDR_BITS = 159
+RECOMPUTE_SWAP_CAP = 16
+
 
 class Packer:
     """Builds a packed vector MSB first."""
@@ -93,17 +97,25 @@ def cval_word(pair):
     return ((int(pair[1]) & 0x3FFFF) << 18) | (int(pair[0]) & 0x3FFFF)
 
 
-def expected_words(job, prb, qr_state, reduced, recompute=0):
+def recompute_capped(job, reduced, recomputed):
+    """The header bit above tdm_state_hdr_t: the recompute cap ended the loop below the job's cap."""
+    return int(bool(recomputed) and bool(reduced.capped) and job.swap_cap > RECOMPUTE_SWAP_CAP)
+
+
+def expected_words(job, prb, qr_state, reduced, recompute=0, recomputed=None):
     """The 384 words of a state entry, built from the model outputs."""
+    if recomputed is None:
+        recomputed = recompute
     words = [0] * STATE_WORDS
     capped = int(reduced.capped or reduced.overflow)
     header = Packer()
     pack_info(header, job, prb, erased=qr_state.erased, rank_def=qr_state.rank_def,
-              capped=capped, recompute=recompute, recomputed=recompute)
+              capped=capped, recompute=recompute, recomputed=recomputed)
     for k in range(MAX_LAYERS - 1, -1, -1):
         header.put(qr_state.perm[k], 3)
     header.put(qr_state.gain[1], 6)
     header.put(qr_state.gain[0], 23)
+    header.value |= recompute_capped(job, reduced, recomputed) << HDR_BITS
     for index in range(HDR_WORDS):
         words[SA_HDR + index] = (header.value >> (SWORD_W * index)) & ((1 << SWORD_W) - 1)
     if qr_state.erased:

@@ -76,6 +76,7 @@ class Prb:
         self.seq = seq
         self.tag = tag
         self.recompute = False
+        self.replayed = False
 
     def words(self):
         words = []
@@ -162,7 +163,8 @@ def compare(dut, prb, word, check_flags=True):
     label = f"PRB {prb.number} ({prb.job.layers} layers)"
     assert info["prb"] == prb.number, f"{label}: result for PRB {info['prb']}"
     assert bool(flags >> FLAG_BITS["erased"] & 1) == erased, f"{label}: erased flag"
-    assert bool(flags >> FLAG_BITS["recomputed"] & 1) == prb.recompute, f"{label}: recomputed flag"
+    assert bool(flags >> FLAG_BITS["recomputed"] & 1) == (prb.recompute or prb.replayed), \
+        f"{label}: recomputed flag"
     assert info["recompute"] == int(prb.recompute), f"{label}: recompute bit"
     if check_flags:
         assert (flags >> FLAG_BITS["rank_def"] & 1) == (0 if erased else state.rank_def), \
@@ -209,6 +211,8 @@ class Bench:
         self.results = []
         self.cycle = 0
         self.accepted = {}
+        self.accepted_prbs = {}
+        self.committed = {}
         self.finished = {}
         self.events = []
         self.ended = 0
@@ -280,13 +284,19 @@ class Bench:
             returns.append(granted)
             if offered is not None and int(dut.prb_ready.value):
                 self.accepted[offered.number] = self.cycle
+                self.accepted_prbs[offered.number] = offered
                 offered = None
             if offered_recompute is not None and int(dut.recompute_ready.value):
+                # Every PRB taken without a committed result is replayed behind the recompute
+                for number, prb in self.accepted_prbs.items():
+                    if not self.committed.get(number, False):
+                        prb.replayed = True
                 offered_recompute = None
             if int(dut.qr_valid.value) and int(dut.qr_ready.value):
                 data = int(dut.qr_data.value)
                 number = unpack(INFO_FIELDS, unpack(STATE_FIELDS, data)["info"])["prb"]
                 self.finished[number] = self.cycle
+                self.committed[number] = bool(self.auto_commit)
                 self.results.append(data)
             hit = int(dut.event_hit.value)
             if hit:

@@ -43,7 +43,7 @@ def header_info(words):
     header = 0
     for index in range(HDR_WORDS):
         header |= words[lll_entry.SA_HDR + index] << (SWORD_W * index)
-    return header >> HDR_TAIL_BITS
+    return (header >> HDR_TAIL_BITS) & ((1 << INFO_BITS) - 1)
 
 
 class Prb:
@@ -81,18 +81,23 @@ class Prb:
         lll_entry.pack_info(packer, self.job, self.prb, chan_entry=self.entry)
         return packer.value
 
-    def entry_words(self, recompute):
-        """The 384 words of the state entry, with the header as tdm_lll writes it."""
-        words = lll_entry.expected_words(self.job, self.prb, self.qr_state, self.reduced, recompute)
-        capped = int(self.reduced.capped or self.reduced.overflow)
+    def entry_words(self, recompute, replayed=False):
+        """The 384 words of the state entry, with the header as tdm_lll writes it. A recompute
+        and a PRB replayed behind one are both reduced with the recompute cap."""
+        recomputed = int(bool(recompute) or replayed)
+        reduced = bittrue.lll(self.qr_state, self.job, recomputed=True) if recomputed else self.reduced
+        words = lll_entry.expected_words(self.job, self.prb, self.qr_state, reduced, recompute,
+                                         recomputed)
+        capped = int(reduced.capped or reduced.overflow)
         header = lll_entry.Packer()
         lll_entry.pack_info(header, self.job, self.prb, erased=self.qr_state.erased,
                             rank_def=self.qr_state.rank_def, capped=capped, recompute=recompute,
-                            recomputed=recompute, chan_entry=self.entry)
+                            recomputed=recomputed, chan_entry=self.entry)
         for k in range(lll_entry.MAX_LAYERS - 1, -1, -1):
             header.put(self.qr_state.perm[k], 3)
         header.put(self.qr_state.gain[1], 6)
         header.put(self.qr_state.gain[0], 23)
+        header.value |= lll_entry.recompute_capped(self.job, reduced, recomputed) << lll_entry.HDR_BITS
         for index in range(HDR_WORDS):
             words[lll_entry.SA_HDR + index] = (header.value >> (SWORD_W * index)) & ((1 << SWORD_W) - 1)
         return words
@@ -146,6 +151,7 @@ class Bench:
         # Links
         self.qr_sent = []
         self.flushes = []
+        self.replayed = set()
         self.expect_recompute = None
         self.writing = {}
         self.commits = []
@@ -286,6 +292,10 @@ class Bench:
                 self.commits.append((seq, prb, int(dut.wr_redo.value), words))
                 self.writing = {}
 
+        # Every PRB still without a committed entry after the flush cycle is replayed
+        if int(dut.flush.value):
+            self.replayed.update(self.uncommitted())
+
     def uncommitted(self):
         committed = {(seq, prb) for seq, prb, redo, _ in self.commits if not redo}
         return [item.key for item in self.sent
@@ -375,7 +385,7 @@ class Bench:
 
         # Check every word against the model
         recompute = int(key in self.hit_done)
-        want = item.entry_words(recompute)
+        want = item.entry_words(recompute, key in self.replayed)
         for address in range(STATE_WORDS):
             assert words[address] == want[address], (
                 f"PRB {prb} of job {seq}: {lll_entry.describe_word(address)} is "
@@ -439,7 +449,7 @@ class Bench:
         # Every committed entry is the model's, live or not
         by_key = {item.key: item for item in self.sent}
         for seq, prb, flag, words in self.commits:
-            want = by_key[(seq, prb)].entry_words(flag)
+            want = by_key[(seq, prb)].entry_words(flag, (seq, prb) in self.replayed)
             assert words == want, f"committed entry of PRB {prb} of job {seq} differs from the model"
         log.info("%d new and %d redo commits in order, %d drops, %d flushes", len(new), len(redo),
                  self.drops, len(self.flushes))
