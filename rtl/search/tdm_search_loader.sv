@@ -6,7 +6,8 @@ module tdm_search_loader
   parameter int unsigned LEVELS = NUM_LEVELS,
   localparam int unsigned CONSUMERS = LEVELS + 2,
   localparam int unsigned CONSUMER_W = $clog2(CONSUMERS + 1),
-  localparam int unsigned HDR_USED = ($bits(tdm_state_hdr_t) + SWORD_W - 1) / SWORD_W
+  localparam int unsigned HDR_USED = ($bits(tdm_state_hdr_t) + SWORD_W - 1) / SWORD_W,
+  localparam int unsigned RECOMPUTE_CAPPED_BIT = $bits(tdm_state_hdr_t)
 ) (
   input  logic                         clk,
   input  logic                         rst_n,
@@ -86,6 +87,8 @@ module tdm_search_loader
   logic [HDR_USED*SWORD_W-1:0] header_flat;
   logic unused_header;
   tdm_state_hdr_t header;
+  logic header_recompute_capped;
+  logic first_recompute_capped;
   logic [2:0] header_count;
   logic [CONSUMER_W-1:0] consumer;
   logic [1:0] segment;
@@ -123,7 +126,8 @@ module tdm_search_loader
 
   assign header_flat = header_words;
   assign header = header_flat[$bits(tdm_state_hdr_t)-1:0];
-  assign unused_header = ^header_flat[HDR_USED*SWORD_W-1:$bits(tdm_state_hdr_t)];
+  assign header_recompute_capped = header_flat[RECOMPUTE_CAPPED_BIT];
+  assign unused_header = ^header_flat[HDR_USED*SWORD_W-1:RECOMPUTE_CAPPED_BIT+1];
   assign live_ended = ended[header.info.job.seq];
 
   // Words of each consumer
@@ -270,6 +274,7 @@ module tdm_search_loader
       error <= 1'b0;
       untrusted <= 1'b0;
       abandon <= 1'b0;
+      first_recompute_capped <= 1'b0;
     end else if (abort) begin
       // Abandon the entry, but finish a recompute request that is already offered
       state <= (state == REQUEST && !recompute_o.ready) ? REQUEST : ABANDON;
@@ -328,6 +333,12 @@ module tdm_search_loader
             error <= 1'b0;
             erase_mode <= 1'b1;
             state <= allocated ? BANK_WAIT : ALLOCATE;
+          end else if (allocated && hits && (consumer != CONSUMER_W'(FE))
+                       && header_recompute_capped && !first_recompute_capped) begin
+            // The recompute cap changed the result, and the consumers loaded before the hit
+            // hold the first one, so the PRB is erased from the failing consumer on
+            erase_mode <= 1'b1;
+            state <= BANK_WAIT;
           end else if (allocated) begin
             state <= BANK_WAIT;
           end else if (live_ended) begin
@@ -398,6 +409,7 @@ module tdm_search_loader
               state <= allocated ? BANK_WAIT : ALLOCATE;
             end else begin
               hits <= 1'b1;
+              first_recompute_capped <= header_recompute_capped;
               state <= INVALIDATE;
             end
           end

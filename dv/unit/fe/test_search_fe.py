@@ -18,6 +18,9 @@ EV_PARITY_STATE = 4
 EV_TIGHTENED = 9
 TIMEOUT = 20000
 
+# Header bit above tdm_state_hdr_t that tdm_lll sets when the recompute cap ended the loop
+RECOMPUTE_CAPPED_BIT = 159
+
 
 class Entry:
     """One state entry with the parity hits to inject, one set of word offsets per load."""
@@ -276,6 +279,8 @@ class Bench:
             self.recomputes.append(tw.unpack(tw.PRB_INFO, int(dut.recompute_data.value)))
             head.attempt += 1
             head.redo_at = cycle + 20
+            if getattr(head, "redo_words", None) is not None:
+                head.words = head.redo_words
 
     def drive_state(self, cycle):
         dut = self.dut
@@ -337,9 +342,11 @@ def zero_prb_flags():
 
 def add_prb(bench, rng, job, prb, count, bank, chan_entry, first_prb=False, last_prb=False,
             header_erased=False, erased_res=(), hits=(), second_hit=False, erase_from=None,
-            hold=0, after_abort=False, with_res=True, adjust=None, ys=None):
+            hold=0, after_abort=False, with_res=True, adjust=None, ys=None, heavy=None):
     """Queue one PRB: its state entry, REs and every expected output. adjust may change the
-    state before it is stored, and ys replaces the received vectors."""
+    state before it is stored, and ys replaces the received vectors. heavy draws a channel
+    whose reduction the recompute cap ends, and a recompute then rewrites the entry with the
+    capped result. With heavy set to "redo" every output comes from that result."""
     generator = np.random.default_rng(rng.randint(0, 1 << 30))
     H = stimulus.rayleigh_channel(generator, job.layers)
     case = stimulus.transmit(generator, H, job, 20.0, count)
@@ -351,6 +358,31 @@ def add_prb(bench, rng, job, prb, count, bank, chan_entry, first_prb=False, last
     words = tw.state_words(state, job, prb=prb, chan_entry=chan_entry, flags=flags)
     entries = bench.after_abort if after_abort else bench.entries
     entries.append(Entry(words, hits, seq=job.seq, hold=hold, first_re=len(bench.res)))
+
+    # Draw again until the recompute cap changes the reduction
+    if heavy is not None:
+        redo = bt.prepare(case.H_q, case.nvar_q, job, recomputed=True)
+        while not redo.capped:
+            generator = np.random.default_rng(rng.randint(0, 1 << 30))
+            H = stimulus.rayleigh_channel(generator, job.layers)
+            case = stimulus.transmit(generator, H, job, 20.0, count)
+            redo = bt.prepare(case.H_q, case.nvar_q, job, recomputed=True)
+        state = bt.prepare(case.H_q, case.nvar_q, job)
+        flags = {"erased": 0, "rank_def": int(state.rank_def), "capped": int(state.prb_capped),
+                 "recomputed": 0}
+        words = tw.state_words(state, job, prb=prb, chan_entry=chan_entry, flags=flags)
+        redo_flags = {"erased": 0, "rank_def": int(redo.rank_def), "capped": int(redo.prb_capped),
+                      "recomputed": 1}
+        redo_words = tw.state_words(redo, job, prb=prb, chan_entry=chan_entry, recompute=1,
+                                    flags=redo_flags)
+        bit = RECOMPUTE_CAPPED_BIT - tw.SA_HDR
+        redo_words[tw.SA_HDR + bit // tw.SWORD_W] |= 1 << (bit % tw.SWORD_W)
+        entries[-1].words = words
+        entries[-1].redo_words = redo_words
+        bench.dut._log.info("PRB %d: %d swaps in the first reduction, capped at 16 when recomputed",
+                            prb, state.swaps)
+        if heavy == "redo":
+            state, flags, words = redo, redo_flags, redo_words
     bench.expected_free.append((chan_entry, job.seq))
     tag = (job.seq << 9) | prb
     erase_banks = header_erased or second_hit
@@ -622,6 +654,50 @@ async def test_second_hit_late(dut):
     assert [request["prb"] for request in bench.recomputes] == [1], "one recompute request for PRB 1"
     parity = [event for event in bench.events if event[1] >> EV_PARITY_STATE & 1]
     assert len(parity) == 2, f"{len(parity)} parity events"
+
+
+def heavy_job(tag, seq):
+    return Job(layers=8, mods=(2,) * 8, m=8, c=64, tag=tag, seq=seq, lll_en=1, delta=99,
+               swap_cap=255)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_recompute_cap_late(dut):
+    """A hit on the stage 7 row of a PRB that the recompute cap changes, after the front end
+    and stages 15 to 8 were loaded, erases the PRB from stage 7 on."""
+    bench = Bench(dut, seed=31)
+    await bench.start()
+    rng = random.Random(3101)
+    job = heavy_job(tag=61, seq=11)
+    word = tw.SA_RRED + 8 * 3 + 5
+    add_prb(bench, rng, job, 0, 6, 0, 0, first_prb=True)
+    add_prb(bench, rng, job, 1, 6, 1, 1, hits=[{word}], erase_from=7, heavy="late")
+    add_prb(bench, rng, job, 2, 6, 0, 2)
+    add_prb(bench, rng, job, 3, 6, 1, 3, last_prb=True)
+    for token in bench.expected_tokens:
+        token["flags"]["tightened"] = 0
+    await bench.run()
+    assert [request["prb"] for request in bench.recomputes] == [1], "one recompute request for PRB 1"
+    parity = [event for event in bench.events if event[1] >> EV_PARITY_STATE & 1]
+    assert len(parity) == 1, f"{len(parity)} parity events"
+    dut._log.info("PRB 1 erased from stage 7 on, PRBs 0, 2 and 3 exact")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_recompute_cap_first(dut):
+    """A header hit on a PRB that the recompute cap changes, before any consumer was loaded,
+    uses the recomputed entry for every consumer."""
+    bench = Bench(dut, seed=32)
+    await bench.start()
+    rng = random.Random(3202)
+    job = heavy_job(tag=62, seq=12)
+    add_prb(bench, rng, job, 0, 6, 0, 0, first_prb=True, hits=[{1}], heavy="redo")
+    add_prb(bench, rng, job, 1, 6, 1, 1, last_prb=True)
+    for token in bench.expected_tokens:
+        token["flags"]["tightened"] = 0
+    await bench.run()
+    assert [request["prb"] for request in bench.recomputes] == [0], "one recompute request for PRB 0"
+    dut._log.info("PRB 0 loaded from the recomputed entry everywhere, PRB 1 exact")
 
 
 @cocotb.test(timeout_time=100, timeout_unit="us")
