@@ -20,6 +20,14 @@ module tdm_state_buf
   localparam int unsigned HDR_USED = ($bits(tdm_state_hdr_t) + SWORD_W - 1) / SWORD_W;
   localparam int unsigned HDR_INDEX_W = $clog2(HDR_USED);
 
+  // Header bits that name the PRB (job sequence number, PRB number and channel entry)
+  localparam int unsigned INFO_LSB = $bits(tdm_gain_t) + MAX_LAYERS * PERM_W;
+  localparam int unsigned CHAN_LSB = INFO_LSB + $bits(tdm_prb_flags_t) + 3;
+  localparam int unsigned SEQ_LSB = INFO_LSB + $bits(tdm_prb_info_t) - SEQ_W;
+  localparam logic [HDR_USED*SWORD_W-1:0] IDENTITY_MASK =
+      ((HDR_USED*SWORD_W)'((1 << (CH_ENTRY_W + PRB_W)) - 1) << CHAN_LSB)
+    | ((HDR_USED*SWORD_W)'((1 << SEQ_W) - 1) << SEQ_LSB);
+
   logic [ENTRY_W-1:0] head;
   logic [ENTRY_W-1:0] tail;
   logic [COUNT_W-1:0] count;
@@ -53,6 +61,15 @@ module tdm_state_buf
   logic [RAM_WIDTH-1:0] copy_word;
   logic ram_error;
   logic copy_good;
+
+  logic [HDR_USED-1:0][SWORD_W-1:0] identity_mask;
+  logic [STATE_ENTRIES-1:0][HDR_USED-1:0][RAM_WIDTH-1:0] identity_copy;
+  logic [SWORD_W-1:0] write_identity;
+  logic [RAM_WIDTH-1:0] identity_select;
+  logic [RAM_WIDTH-1:0] identity_word;
+  logic [SWORD_W-1:0] read_mask;
+  logic [SWORD_W-1:0] mask_select;
+  logic identity_good;
 
   // The reader owns the port in any cycle it reads, because its latency is fixed
   assign space = (count != COUNT_W'(STATE_ENTRIES));
@@ -138,6 +155,26 @@ module tdm_state_buf
     end
   end
 
+  // Keep a second copy of the identity bits only. When a header word fails in the RAM and in
+  // the full copy, its identity bits are taken from here, so that the erased PRB still names
+  // the PRB whose tokens wait for it.
+  assign identity_mask = IDENTITY_MASK;
+  always_comb begin
+    write_identity = '0;
+    for (int unsigned index = 0; index < HDR_USED; index++) begin
+      write_identity = write_identity
+                     | ({SWORD_W{state_wr.addr == SADDR_W'(SA_HDR + index)}} & identity_mask[index]);
+    end
+    write_identity = write_identity & state_wr.data;
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_header) begin
+      identity_copy[write_entry][HDR_INDEX_W'(state_wr.addr - SADDR_W'(SA_HDR))] <=
+        {^write_identity, write_identity};
+    end
+  end
+
   // Check parity of the word read
   assign read_header = state_rd.rd_en && (state_rd.rd_addr < SADDR_W'(SA_HDR + HDR_USED));
 
@@ -162,22 +199,42 @@ module tdm_state_buf
     end
   end
 
+  always_comb begin
+    identity_select = '0;
+    mask_select = '0;
+    for (int unsigned index = 0; index < HDR_USED; index++) begin
+      identity_select = identity_select
+                      | ({RAM_WIDTH{state_rd.rd_addr == SADDR_W'(SA_HDR + index)}}
+                         & identity_copy[head][index]);
+      mask_select = mask_select
+                  | ({SWORD_W{state_rd.rd_addr == SADDR_W'(SA_HDR + index)}} & identity_mask[index]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (read_header) begin
       copy_word <= copy_select;
+      identity_word <= identity_select;
+      read_mask <= mask_select;
     end
   end
 
   // Replace a failing header word by its copy when the copy passes its own check
   assign ram_error = ^ram_rdata;
   assign copy_good = !(^copy_word);
+  assign identity_good = !(^identity_word);
 
   always_ff @(posedge clk) begin
     if (read_pending) begin
       read_error <= ram_error;
       read_repaired <= ram_error && header_pending && copy_good;
-      read_data <= (ram_error && header_pending && copy_good) ? copy_word[SWORD_W-1:0]
-                                                              : ram_rdata[SWORD_W-1:0];
+      if (ram_error && header_pending && copy_good) begin
+        read_data <= copy_word[SWORD_W-1:0];
+      end else if (ram_error && header_pending && identity_good) begin
+        read_data <= (ram_rdata[SWORD_W-1:0] & ~read_mask) | identity_word[SWORD_W-1:0];
+      end else begin
+        read_data <= ram_rdata[SWORD_W-1:0];
+      end
     end
   end
 

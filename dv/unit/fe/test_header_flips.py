@@ -195,6 +195,14 @@ async def test_header_untrusted(dut):
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_header_untrusted_identity(dut):
+    """The channel entry, PRB number and job sequence number failing in the RAM and in the copy
+    still erase the right PRB, and the block goes on without an abort."""
+    flips = [(1, 24), (1, 26), (1, 27), (1, 35), (4, 11), (4, 14)]
+    await run_flips(dut, 47, flips, untrusted=set(flips))
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_header_untrusted_ended(dut):
     """An untrusted header of an ended job pops its entry with no request and no context."""
     bench = BufferBench(dut, seed=46, watermark=0xFFFF)
