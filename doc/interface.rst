@@ -256,7 +256,7 @@ be cut short, and ``tlast`` is then high on the last RE that leaves for that PRB
      - PRB capped (LLL swap cap or ``T`` overflow)
      - every beat of the PRB
    * - 7
-     - PRB recomputed after a state parity error
+     - PRB recomputed after a state parity error, or replayed behind such a recompute
      - every beat of the PRB
    * - 8
      - PRB erased
@@ -621,8 +621,10 @@ Bits 23 and 31:26 of ``DESC0``, bits 15:9 and 31:25 of ``DESC1`` and bits 31:8 o
 
 A PRB that is recomputed after a state-buffer parity error is reduced with at most 16
 swaps, even when ``swap_cap`` is larger, so that the recompute fits the recovery time.
-When these 16 swaps end its loop, the PRB is flagged capped and ``EV_LLL_CAP`` is raised
-as for ``swap_cap``.
+The same cap applies to every later PRB of the block that had no state entry yet when the
+recompute started, because those PRBs are dropped and computed again behind it. All of
+these PRBs are flagged recomputed (flag 7). When the 16 swaps end the loop, the PRB is
+flagged capped and ``EV_LLL_CAP`` is raised as for ``swap_cap``.
 
 A push is accepted when the queue has room, a status-ring slot is free and every field is
 in range. A push that is accepted adds the job to the queue and reserves a slot in the
@@ -938,7 +940,12 @@ already armed has no further effect. This lets you exercise the recovery paths i
 silicon. A state-buffer error is recovered by a recompute of the PRB, and the request
 takes the PRB from a copy of the entry header that the buffer keeps in flops, never from
 a header word read with an error. When that copy fails its own check too, the PRB is
-erased instead (flag 8 without flag 7).
+erased instead (flag 8 without flag 7). The job and PRB of that erased PRB come from a
+second flop copy of the identity fields, so its REs still leave without an abort.
+
+A PRB is also erased after a recompute (flags 7 and 8) when the cap of 16 swaps ended its
+loop below ``swap_cap`` and part of the search had already been loaded with the first
+result. The two results differ, and the REs of the PRB would otherwise mix them.
 
 Abort
 -----

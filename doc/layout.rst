@@ -56,34 +56,99 @@ Instances laid out
 A unit is laid out through its testbench top, which turns its interface ports into flat ports. A
 sub-unit with flat ports of its own is laid out as it is. Each instance is listed in ``syn/pnr.mk`` with
 its top, its sources and, where the default does not fit, its utilization, so a new instance is added
-there with a few lines.
+there with a few lines. Every instance below runs at the default parameters of its top.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 30 52
+   :widths: 14 20 12 54
 
    * - Name
      - Top
+     - Unit
      - Why this instance
    * - ``out``
      - ``tdm_out_tb_top``
+     - ``tdm_out``
      - the whole unit
    * - ``ctl``
      - ``tdm_ctl_tb_top``
+     - ``tdm_ctl``
      - the whole unit
    * - ``ingest``
      - ``tdm_ingest_tb_top``
+     - ``tdm_ingest``
      - the whole unit, with its channel and RE buffer macros
    * - ``state_buf``
      - ``tdm_state_buf_tb_top``
+     - ``tdm_state_buf``
      - the whole unit, with its state macros
+   * - ``qr_scale``
+     - ``tdm_qr_scale``
+     - ``tdm_qr``
+     - the pivot column times the root (32 products in two parts each) and the diagonal product. It
+       drives the unit column that feeds the 128 multipliers of the column pipeline.
+   * - ``qr_noise``
+     - ``tdm_qr_noise``
+     - ``tdm_qr``
+     - the products of ``sig``, of the gain and of the noise row entries
+   * - ``rsqrt``
+     - ``tdm_rsqrt``
+     - ``tdm_qr``, ``tdm_lll``
+     - the reciprocal square root that both units instantiate, with its mantissa products
+   * - ``lll_lovasz``
+     - ``tdm_lll_lovasz``
+     - ``tdm_lll``
+     - the squares in halves and the scaled sides of the Lovasz test (``WORK_W`` of 24, as in the unit)
    * - ``search_expand``
      - ``tdm_search_expand``
-     - the Schnorr-Euchner expansion of one search stage, at its default parameters (``M_MAX`` of 8)
+     - ``tdm_search``
+     - the Schnorr-Euchner expansion of one search stage (``M_MAX`` of 8): the diagonal times the child
+       symbol and the square of the residual
+   * - ``search_centre``
+     - ``tdm_search_centre``
+     - ``tdm_search``
+     - the interference tree and the reciprocal product of one stage. ``LEVEL`` of 0 gives the bottom
+       level, whose tree takes all 15 levels above it, so it is the largest tree of the unit.
+   * - ``search_count``
+     - ``tdm_search_count``
+     - ``tdm_search``
+     - the threshold products of the path metrics of one stage (``LEVEL`` of 0, ``M_MAX`` of 8)
 
-The column pipeline of ``tdm_qr`` (``tdm_qr_column``) was tried first, but it is several times the limit,
-and its 16 rows are fixed by the antenna and layer counts. ``tdm_llr_soft`` at two lanes is past the
-limit too. Parts of ``tdm_lll`` have not been tried.
+The sub-units of the large units were synthesized on their own before they were chosen. The table below
+gives the cell counts of the multiplier-bearing sub-units that are past the limit, at their default
+parameters. Their widths and their row and lane counts come from the package (``MAX_LAYERS``,
+``NUM_ANT``), so no parameter of the sub-unit brings them under the limit without also narrowing the
+multipliers that decide the clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Sub-unit
+     - Cells
+     - What it holds
+   * - ``tdm_qr_column``
+     - 133,628
+     - the projection and update multipliers of ``tdm_qr`` (128) and their adder trees
+   * - ``tdm_lll_sr``
+     - 69,112
+     - the size-reduction products of ``tdm_lll``
+   * - ``tdm_lll_rot``
+     - 127,285
+     - the rotation coefficients and the 8 rotation lanes of ``tdm_lll``
+   * - ``tdm_llr_lane``
+     - 172,063
+     - the ``T`` and ``R`` products and the metric of one LLR lane
+   * - ``tdm_llr_soft``
+     - 117,051
+     - the counter-hypothesis metrics and the gain products of ``tdm_llr`` (two lanes)
+   * - ``tdm_search_rotate``
+     - 149,222
+     - the ``Q^H`` rotation of the search front end
+
+The LLR unit therefore has no multiplier-bearing sub-unit under the limit, and none of its parts is laid
+out. Its bank (``tdm_llr_bank``, 22,418 cells) holds no multiplier, and it is not laid out either.
+The cell counts above are those of synthesis of each sub-unit as its own top, with ``syn/tdm_top.sdc``.
 
 Settings
 ~~~~~~~~

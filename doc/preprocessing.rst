@@ -150,7 +150,8 @@ tdm_lll discards it.
 
 A request on ``recompute_i`` is served before any new PRB, and the unit redoes the PRBs
 that it drops for it (see "Recompute" below). The recompute result has
-``info.recompute`` and ``flags.recomputed`` set. A PRB abandoned for a recompute or an
+``info.recompute`` and ``flags.recomputed`` set, and a redone PRB has ``flags.recomputed``
+set only. A PRB abandoned for a recompute or an
 ended job first drains. The unit waits for every granted channel read to return and for
 the pipelines to empty before it takes the next PRB.
 
@@ -541,7 +542,9 @@ Sequence
 4. tdm_qr computes the recompute PRB, and tdm_lll reduces it and writes it into the head
    entry with ``redo``.
 5. tdm_qr takes the listed PRBs again, oldest first, discards those whose job has ended,
-   and then resumes ``prb_i``.
+   and then resumes ``prb_i``. ``tdm_qr_list`` sets ``flags.recomputed`` in every PRB that
+   it hands out again, and leaves ``info.recompute`` clear, so tdm_lll reduces the PRB with
+   the recompute cap and writes it as a new entry, never with ``redo``.
 
 Results therefore leave tdm_qr in the order recompute, listed PRBs, new PRBs, and new
 entries commit in PRB order. A request for a PRB whose job has ended still flushes. tdm_qr
@@ -554,13 +557,21 @@ Note that a flush withdraws words that were offered but not taken on ``qr_o`` an
 Swap cap of a recompute
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-tdm_lll reduces a PRB with ``info.recompute`` set with the swap cap
+tdm_lll reduces a PRB with ``flags.recomputed`` set with the swap cap
 ``min(swap_cap, RECOMPUTE_SWAP_CAP)``, where ``RECOMPUTE_SWAP_CAP`` is 16 and is a
-constant of tdm_lll. Without it, a recompute of a PRB that needs many swaps could take
-longer than the recovery time allows, because one swap costs about 20 engine cycles and
-the descriptor allows up to 255 swaps. When the cap of 16 ends the loop, the PRB is
-flagged capped and ``EV_LLL_CAP`` is raised exactly as for the descriptor's cap. A PRB
-that needs at most 16 swaps is recomputed to the same entry as before.
+constant of tdm_lll. This covers the recompute itself and every PRB replayed behind it.
+Without it, a recompute of a PRB that needs many swaps could take longer than the
+recovery time allows, because one swap costs about 20 engine cycles and the descriptor
+allows up to 255 swaps. The replayed PRBs need the cap as well. Without it, a heavy PRB
+that the flush drops after most of its reduction starts again at the full cap behind the
+recompute, and it is late by the recompute plus the work it had already done.
+
+When the cap of 16 ends the loop, the PRB is flagged capped and ``EV_LLL_CAP`` is raised
+exactly as for the descriptor's cap. When the descriptor's ``swap_cap`` is also above 16,
+the writer sets bit 159 of the header (the bit just above ``tdm_state_hdr_t``, bit 15 of
+header word 4), because the result then differs from a reduction at ``swap_cap``. The
+front end uses it to erase a PRB whose first result was partly loaded. A PRB that needs
+at most 16 swaps is recomputed to the same entry as before.
 
 The unit testbench (``make test TESTS=lll_unit``) recomputes the six heaviest of 160
 Rayleigh channels at 8x8 64QAM, 23 dB and delta 0.99 with a swap cap of 255. These need

@@ -174,11 +174,24 @@ A word read with ``perr`` is not written. The loader raises ``EV_PARITY_STATE``,
 its reads to return, invalidates the entry and sends the header's ``tdm_prb_info_t`` with
 ``recompute = 1`` on ``recompute_o``. When the entry is available again it reads the header
 again and resumes with the consumer that failed. Consumers loaded before the hit keep
-their banks, because a recompute gives the same words. A second hit on the same entry
-erases the PRB from the failing consumer on. That consumer and every later one get banks
-loaded as erased, so the PRB's tokens leave erased even when the front end has already
-computed them. If the job has ended while the loader waits for the recompute, the entry is
-popped.
+their banks, because a recompute gives the same words unless the recompute cap ended its
+reduction. A second hit on the same entry erases the PRB from the failing consumer on.
+That consumer and every later one get banks loaded as erased, so the PRB's tokens leave
+erased even when the front end has already computed them. If the job has ended while the
+loader waits for the recompute, the entry is popped.
+
+tdm_lll sets the header bit just above ``tdm_state_hdr_t`` (bit 159, bit 15 of header
+word 4) when the recompute cap of 16 swaps ended the loop and the descriptor's
+``swap_cap`` is above 16. Such an entry differs from the one that the consumers loaded
+before the hit hold. The loader therefore erases the PRB from the failing consumer on,
+exactly as on a second hit, when all of these hold:
+
+* at least one consumer (the front end included) was loaded before the hit,
+* the recomputed entry has the bit set,
+* the entry read before the hit had it clear.
+
+When no consumer was loaded before the hit (a hit on a header word or on the front end's
+words), the recomputed entry is loaded from the start and the PRB is not erased.
 
 The request must name the PRB that was hit, so it never comes from a header word that the
 error could have changed. ``tdm_state_buf`` keeps a copy of the header words of every entry
@@ -191,11 +204,14 @@ When a header word fails in the RAM and in the copy, ``repaired`` stays low and 
 cannot be trusted. The loader then sends no request and erases the PRB as on a second hit,
 from the consumer being loaded on. An entry whose job has ended is popped instead.
 
-Note that this erase uses the header as read, with the failing word taken from the RAM.
-When that word is word 4 (``job.seq``) or word 1 (the PRB number and the channel entry),
-the context can name another PRB. The PRB's tokens then wait for a context that never
-matches, and only an abort recovers the block. This takes two errors in the same header
-word, one in the RAM and one in its copy.
+The erased context must still name the PRB whose tokens wait for it, and the channel entry
+that it releases must be its own. The buffer therefore keeps a second flop copy of the
+identity fields only (``job.seq``, ``prb`` and ``chan_entry``, in header words 4 and 1),
+with its own parity bit per word. When a header word fails in the RAM and in the full
+copy and this identity copy passes, the word is returned from the RAM with its identity
+bits replaced from the identity copy, and ``repaired`` stays low. Any two errors in the
+same header word are then survived without an abort. Only a third error, in the identity
+copy of that word, can leave the PRB's tokens waiting for an abort.
 
 Backlog watermark
 ~~~~~~~~~~~~~~~~~
@@ -534,7 +550,9 @@ match the model.
 state buffer, the stage banks and the LLR banks. It covers back-to-back jobs and PRB
 switches with bank reloads and random stalls, erased REs and PRBs, the backlog rule with a
 slow output, one and two parity hits, a second hit after the front end and the first
-stages were loaded, an all-erased PRB whose REs arrive before its state entry, an abort
+stages were loaded, a hit on the stage 7 row of an 8x8 PRB that needs more than 16 swaps at
+``swap_cap`` 255 after stages 15 to 8 were loaded (the PRB must leave erased), a header hit
+on such a PRB before any load (every load must come from the recomputed entry), an all-erased PRB whose REs arrive before its state entry, an abort
 while every bank holds a PRB without REs, and an abort in the middle of a PRB. Full-scale
 coefficients and received vectors drive ``y0`` and ``y_red`` into both saturation bounds in
 the real and the imaginary part. Every bank load is checked against its tag.
@@ -544,8 +562,10 @@ each of the 37 bits of each of the 5 header words in the RAM, one PRB per flip, 
 that every recompute request equals the stored ``tdm_prb_info_t`` of the PRB that was hit
 and that every token, ``y0`` word and bank load of every PRB matches the model. Four
 further PRBs fail in the RAM and in the copy of words 0, 2 and 3, and must leave erased
-with no request. An entry of an ended job whose header fails in both places must be popped
-with no request and no context.
+with no request. Six more PRBs fail in both places in an identity bit of word 1 (channel
+entry, PRB number) or word 4 (job sequence number), and must leave erased, release their
+own channel entry and let the next PRB pass without an abort. An entry of an ended job
+whose header fails in both places must be popped with no request and no context.
 
 ``dv/unit/stages`` runs the stage pipeline against the model's search, including erased
 REs that wait for late banks and an abort with REs in the stages. The saturation test loads

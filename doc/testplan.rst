@@ -42,10 +42,22 @@ The expected LLRs come from ``tdm_model.bittrue``. The tightened flag (``tuser``
 depends on timing, so the scoreboard takes it from the output and has the model detect that
 RE with the tightened expansion constant. In the same way, it takes the recomputed flag of
 each PRB (``tuser`` bit 7) from the output, and the model reduces a recomputed PRB with the
-recompute swap cap of 16. The flag itself is still checked against the PRB that the test
-hit. Every other flag is checked exactly. Unused
-channel columns and the modulation codes of unused layers carry random values, which the
-block must ignore.
+recompute swap cap of 16. The flag must be set on the PRB that the test hit. A recompute
+also drops and replays the PRBs that are still in preprocessing, so the flag may be set on
+at most 4 PRBs after the hit one, in the same job or in later jobs, and never on any other
+PRB. When a recompute of a PRB is ended by the recompute cap while the descriptor's
+``swap_cap`` is above 16, the PRB may also leave erased, because only the timing of the
+loads decides whether a consumer already holds the old entry. The scoreboard then takes the
+erased flag (``tuser`` bit 8) from the PRB's first RE, and every RE of that PRB must leave
+erased with the recomputed and erased flags. Both flags must be the same on every RE of a
+PRB. Every other flag is checked exactly. Unused channel columns and the modulation codes
+of unused layers carry random values, which the block must ignore.
+
+The test ``top_scoreboard`` runs these rules without the simulator. It feeds the
+scoreboard with output REs built by the job model, including a PRB that is recomputed,
+capped and erased together, and checks that outputs breaking a rule are rejected (an erase
+of an uncapped recompute, an erase of part of a PRB, a recomputed flag before the hit PRB or
+missing on it, flags that change within a PRB).
 
 An aborted job is checked in the same way, except that an RE may leave erased with the
 aborted flag. The REs that leave must be a prefix of the job in order, and the PRB flags and
@@ -191,9 +203,26 @@ Tests
      - recomputed and erased PRB
      -
    * - ``top_parity_heavy``
-     - a state-buffer hit on an 8x8 64QAM PRB that takes 67 swaps at delta 0.99 and cap 255,
-       against a clean run of the same data, then a job with pauses and backpressure
+     - a state-buffer hit on the header of an 8x8 64QAM PRB that takes 67 swaps at delta
+       0.99 and cap 255, against a clean run of the same data, then a job with pauses and
+       backpressure. The hit PRB must not be erased, and ``LLL_CAP`` must count every PRB
+       that left capped, the replayed PRB 1 (26 swaps) included
      - recompute swap cap, ``LLL_CAP`` from the recompute, recovery figure
+     -
+   * - ``top_replay_delay``
+     - the same two PRBs in reverse order, with a state-buffer hit on the header of PRB 0
+       while tdm_lll reduces the 67-swap PRB 1. Both PRBs must carry the recomputed flag,
+       PRB 1 reduced with the recompute cap, and the error log must name PRB 0. The added
+       idle time against a clean run is the recovery figure. Then a job with pauses and
+       backpressure
+     - replay behind a recompute, recomputed flag of a replayed PRB, recovery figure
+     -
+   * - ``top_capped_erase``
+     - the 67-swap PRB as PRB 0, with the state buffer armed 100 and 180 cycles before its
+       entry commits in a clean run, so that a word read after the front end load is hit.
+       The PRB must leave erased in at least one of the two runs, then the same data clean
+       and a further job
+     - recomputed, capped and erased PRB, recovery figure
      -
    * - ``top_abort_recompute``
      - an abort after tdm_qr has redone the hit PRB and before tdm_lll has finished it,

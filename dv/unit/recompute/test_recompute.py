@@ -152,6 +152,9 @@ class Bench:
         self.qr_sent = []
         self.flushes = []
         self.replayed = set()
+        self.lll_starts = {}
+        self.commit_cycles = {}
+        self.reducing_last = 0
         self.expect_recompute = None
         self.writing = {}
         self.commits = []
@@ -276,6 +279,10 @@ class Bench:
                 assert recompute, f"PRB {prb} of job {seq} left tdm_qr ahead of the recompute"
             self.expect_recompute = None
             self.qr_sent.append((seq, prb, recompute))
+            self.lll_starts.setdefault((seq, prb), []).append(self.cycle)
+
+        if int(dut.lll_reducing.value):
+            self.reducing_last = self.cycle
 
         # Entry writes, commits and drops
         if int(dut.wr_drop.value):
@@ -290,6 +297,7 @@ class Bench:
                 assert len(self.writing) == STATE_WORDS, f"commit after {len(self.writing)} words"
                 seq, prb, recompute = decode_info(header_info(words))
                 self.commits.append((seq, prb, int(dut.wr_redo.value), words))
+                self.commit_cycles[(seq, prb, int(dut.wr_redo.value))] = self.cycle
                 self.writing = {}
 
         # Every PRB still without a committed entry after the flush cycle is replayed
@@ -602,3 +610,90 @@ async def test_injected_parity(dut):
     assert bench.requests[0][0] == prbs[2].key, f"recompute of {bench.requests[0][0]}"
     bench.check(prbs, {prbs[2].key})
     await bench.check_idle()
+
+
+
+def draw_channels(bench, job, draws):
+    """Channels at 23 dB with the swaps that tdm_lll needs for each, heaviest first."""
+    found = []
+    for _ in range(draws):
+        H = stimulus.channel_words(stimulus.rayleigh_channel(bench.nprng, job.layers))
+        nvar = stimulus.quantize_nvar(stimulus.noise_variance(job, 23.0))
+        swaps = bittrue.lll(bittrue.qr(H, nvar, job), job).swaps
+        found.append((swaps, H, nvar))
+    found.sort(key=lambda item: -item[0])
+    return found
+
+
+async def heavy_replay(dut, seed, points):
+    """Runs a job whose last PRB is heavy once clean, then once per point with a hit on the
+    second-last PRB. A point is a function of the last PRB's clean engine and commit times
+    that gives the cycle, counted from when tdm_lll took that PRB, at which the hit is
+    requested. Returns the requested offsets and the delays added to the last PRB."""
+    bench = Bench(dut, seed=seed)
+    await bench.start()
+    model_job = make_job(seq=0, tag=0)
+    found = draw_channels(bench, model_job, 60)
+    heavy = found[0]
+    channels = found[len(found) // 2:len(found) // 2 + 2] + [found[len(found) // 4], heavy]
+    dut._log.info("swaps of the job's PRBs at swap_cap 255: %s", [item[0] for item in channels])
+    assert heavy[0] > 16, f"heaviest channel needs only {heavy[0]} swaps"
+
+    def send_job(seq):
+        job = make_job(seq=seq, tag=0x90 + seq)
+        prbs = []
+        for number, (_, H, nvar) in enumerate(channels):
+            prbs.append(Prb(job, number, bench.next_entry, H, nvar))
+            bench.next_entry = (bench.next_entry + 1) % CH_ENTRIES
+        bench.send(prbs)
+        return prbs
+
+    # Run the job clean
+    everything = send_job(1)
+    await bench.wait_loaded(everything, 80000)
+    last = everything[-1]
+    start = bench.lll_starts[last.key][0]
+    clean = bench.commit_cycles[(last.job.seq, last.prb, 0)] - start
+    engine = bench.reducing_last - start
+    dut._log.info("clean run: last PRB leaves the engine after %d cycles and commits after %d",
+                  engine, clean)
+
+    # Hit the second-last PRB once per point
+    hit_keys = set()
+    results = []
+    for seq, point in enumerate(points, start=2):
+        prbs = send_job(seq)
+        target, last = prbs[-2], prbs[-1]
+        offset = point(engine, clean)
+
+        def late_enough(bench, key=last.key, offset=offset):
+            starts = bench.lll_starts.get(key)
+            return bool(starts) and bench.cycle - starts[0] >= offset
+
+        bench.hits[target.key] = late_enough
+        hit_keys.add(target.key)
+        everything += prbs
+        await bench.wait_loaded(everything, 80000)
+        first = bench.lll_starts[last.key][0]
+        requested = bench.requests[-1][1] - first
+        assert last.key in bench.replayed, f"a hit {requested} cycles in did not drop the last PRB"
+        added = bench.commit_cycles[(seq, last.prb, 0)] - first - clean
+        results.append((requested, added))
+        dut._log.info("hit %d cycles after the last PRB was taken: %d cycles added", requested, added)
+
+    bench.check(everything, hit_keys)
+    await bench.check_idle()
+    return results
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def test_heavy_replay(dut):
+    """A hit on the second-last PRB while the heavy last PRB is in the engine. The last PRB is
+    replayed with the recompute cap, and the delay that the hit adds to it is measured."""
+    points = [lambda engine, clean, share=share: int(share * engine) for share in (0.5, 0.75, 0.9)]
+    points.append(lambda engine, clean: engine - 4)
+    results = await heavy_replay(dut, 707, points)
+    worst = max(added for _, added in results)
+    dut._log.info("worst delay added by a hit while the replayed PRB is in the engine: %d cycles",
+                  worst)
+    assert worst <= 2000, f"a parity hit added {worst} cycles"
