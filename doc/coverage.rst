@@ -147,18 +147,60 @@ by one.
      - ``c_record_flushed``, ``c_record_aborted``, ``c_abort``, ``c_abort_flush``,
        ``c_job_after_abort``, ``c_job_after_flush``
 
-Three items of the plan are not cover points. Saturation in every stage is measured by the branches
-of the saturating functions and clamps of each unit (``clamp`` in tdm_qr, ``sat_*`` in tdm_lll, the
-clip and rounding stages of tdm_llr), which the line and branch report lists. The recovery figures are
-cycle counts that the tests log and check against the limit themselves. A marker-only job and a
-flushed record ahead of a running one are orders of events that the scoreboard of the test checks.
-The flushed record itself is ``c_record_flushed``.
+Three items of the plan are not cover points. Saturation in every stage is shown by the tests of the
+next section. The recovery figures are cycle counts that the tests log and check against the limit
+themselves. A marker-only job and a flushed record ahead of a running one are orders of events that
+the scoreboard of the test checks. The flushed record itself is ``c_record_flushed``.
+
+Saturation
+----------
+
+Verilator records no line or branch counts inside the clamp functions (``clamp`` in tdm_qr and
+tdm_qr_column, ``sat_mu`` and ``sat_work`` in tdm_lll_sr, ``sat_work`` in tdm_lll_rot, ``sat_b`` and
+``sat_centre`` in tdm_search_centre), as for the package functions below. Their saturation arms
+therefore show as not covered whether a test reaches them or not, and the report cannot show the
+test plan's saturation in every stage. The tests show it instead. Each of the following counts, in the
+model or the testbench's own reference, the values that its stimulus saturates, and fails unless every
+saturation that it targets is met:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Saturations reached
+   * - ``qr`` (``test_saturation``)
+     - the column update and the shift vector ``s`` of tdm_qr, each in both directions
+   * - ``lll_unit`` (``test_saturation``)
+     - ``mu``, the updates of ``W``, the rotations and the outputs of tdm_lll, each branch at least
+       once
+   * - ``search_fe`` (``test_full_scale``)
+     - ``y0`` and ``y_red`` of the front end at both bounds, in the real and the imaginary part
+   * - ``search_pipe``, ``search_pipe_small``, ``search_pipe_small_macros`` (``test_saturation``)
+     - ``b``, the centre shift, the centre, the child symbol, the error and the metric of a stage,
+       each way where it has two
+   * - ``llr`` (``test_full_scale_metrics``, ``test_clipped_components``)
+     - the error past 20 bits in both directions, and every part of ``u`` clipped on both sides
+   * - ``top_full_scale_1_4``, ``top_full_scale_5_8``
+     - saturations in preprocessing, in the search and in the LLRs of the whole block, each at least
+       once over a run of every modulation on 1 to 4 or 5 to 8 layers
+
+Saturations that no input can reach were removed rather than excluded. In tdm_qr these are the
+extended matrix, the unit column ``q``, the diagonal and the projection ``r``, and in tdm_lll the
+rotation coefficients ``ga`` and ``gc`` (``sat_g``). The clamp of the reciprocal square root went too.
+The numerics document gives the bound of each, in the sections "Saturation bounds" (tdm_qr), "Swap and
+rotation" (tdm_lll) and "Reciprocal square root". The tdm_qr checker asserts the bounds on ``R`` and
+``Qh`` in every test that contains the unit. Only the column update and the shift vector keep a saturation in tdm_qr.
 
 Results
 -------
 
-The figures below were measured by ``make coverage`` over all 62 registered simulator tests (37 of
-them top-level). Every test passed under Verilator and added its data.
+The figures below were measured by ``make coverage`` over the 62 simulator tests (37 of them
+top-level) that were registered at the time. Every test passed under Verilator and added its data.
+The run predates the removal of the unreachable saturations, the saturation tests, the state header
+copies, the one-half correction of tdm_lll, the recompute cap and the tests that came with them.
+``make coverage`` has not been run since, and 72 simulator tests (45 of them top-level) are now
+registered.
 
 .. list-table::
    :header-rows: 1
@@ -201,14 +243,16 @@ them top-level). Every test passed under Verilator and added its data.
      - 3,753 of 3,830 (98.0%)
      - 4,417 of 4,515 (97.8%)
 
-Every cover point was hit except ``c_swap_cap_3``. The random jobs of ``top_lll_random`` draw no swap
-cap of 3 with their seed, so the target fails on this point until a test sets that cap.
+In that run every cover point was hit except ``c_swap_cap_3``, because the random jobs of
+``top_lll_random`` drew no swap cap of 3 with their seed. ``top_swap_cap`` has since added a job with
+a cap of 3.
 
-Most of the lines left are saturation branches that no test reaches: the ``clamp`` functions of
-tdm_qr, tdm_qr_column and tdm_qr_load, ``sat_work``, ``sat_mu`` and ``sat_g`` in tdm_lll_core, the
-saturation of the centre, rotation, expansion and child symbol in the search, and the error clip in
-tdm_llr_metric. ``top_full_scale`` does not drive any of them. The rest are a few abort and error
-cases in the search loader and the ingest buffers. ``report.txt`` lists each line.
+Most of the lines left in that run were saturation branches that no test reached then: the ``clamp``
+functions of tdm_qr, tdm_qr_column and tdm_qr_load, ``sat_work``, ``sat_mu`` and ``sat_g`` of the
+LLL engine, the saturation of the centre, rotation, expansion and child symbol in the search, and the
+error clip in tdm_llr_metric. Some of these were removed as unreachable and the others are now driven
+by the tests of the section "Saturation" above. The rest were a few abort and error cases in the
+search loader and the ingest buffers. ``report.txt`` lists each line.
 
 The 12 lines of the package are the case items of ``mod_scale``, ``mod_scale_sq`` and
 ``mod_half_bits``. Verilator records no count for them, although tdm_qr, tdm_search, tdm_llr and
@@ -223,7 +267,8 @@ idle machine will be shorter, because the compiles make up most of the time.
 Not run
 -------
 
-* The model's own pytest tests (``model``) and ``bank_tag``, which runs the simulator on a small
-  testbench to show that the bank tag assertions fire, touch no RTL coverage and are skipped.
+* The model's own pytest tests (``model``), the offline scoreboard test (``top_scoreboard``) and
+  ``bank_tag``, which runs the simulator on a small testbench to show that the bank tag assertions
+  fire, touch no RTL coverage and are skipped.
 * The throughput run, which takes about 15 minutes of simulation and runs outside CI.
 * Toggle, expression and FSM coverage, which the target does not ask for.

@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before any design work by reviewers who had no part in it and had
 only the requirements and the plan. A second reading of the plan and the requirements
 followed, and the changed design (job sequence numbers, the ended-job vector, marker
-tokens, the new start-of-job rules) was reviewed once more in the same way. Every finding
-below was shown with a concrete failing case. The table gives the fix and the test or run
+tokens, the new start-of-job rules) was reviewed once more in the same way. Later changes
+to the preprocessing, the state buffer and the search stages were reviewed against the
+requirements as well. Every finding below was shown with a concrete failing case. The table gives the fix and the test or run
 that covers it. Test names are those of ``make test`` unless a make target is named.
 
 Review of the plan
@@ -245,3 +246,100 @@ Review of the changed design
      - low
      - tags are unique among queued and running jobs, and a repeated tag is rejected
      - ``ctl``
+
+Review of the recovery and numerics changes
+-------------------------------------------
+
+Later work changed the state header parity, the final size reduction, the recovery of a
+PRB that needs many LLL swaps, the bank decision of the search stages and the saturation
+logic of tdm_qr and tdm_lll. Rows CH-1 to CH-5 give each change with the failing case of
+the design before it. The changed design was then reviewed against the requirements, and
+rows RV-1 to RV-4 are the faults that this review found, each shown with its failing case.
+A name such as ``search_fe.test_recompute_cap_late`` is one case of a test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - CH-1
+     - a parity hit on a state header word built the recompute request from the word read
+       with the error, so a flip in the PRB fields recomputed the wrong PRB
+     - medium
+     - tdm_state_buf keeps a flop copy of the 5 header words with a parity bit per word and
+       returns the copy with ``repaired`` high. A header that fails in the RAM and in the
+       copy is untrusted, sends no request and erases its PRB
+     - ``search_fe_header``, ``state_buf.test_header_copy``,
+       ``search_fe.test_header_hit_first``
+   * - CH-2
+     - the reduced basis was size reduced only to 0.55 of the diagonal rather than one
+       half, because the reciprocals of the diagonal carry rounding errors over the swaps
+     - low
+     - tdm_lll and the model correct each pair of the final size reduction once towards
+       one half. The checker asks ``2|part| <= R_red[q][q] + 1``, and a PRB that needs a
+       second correction is flagged ``residual`` and left out. One rank-deficient 6-layer
+       PRB near the pivot floor is known to need it
+     - ``lll_unit``, ``model``, ``top_t_overflow``
+   * - CH-3
+     - a recompute of a PRB that needs many swaps ran at the descriptor's cap of up to 255
+       swaps, about 20 engine cycles each, and could exceed the recovery limit (CR-08)
+     - medium
+     - a recompute is reduced with the swap cap ``min(swap_cap, 16)``
+     - ``top_parity_heavy``, ``lll_unit``, ``recompute``
+   * - CH-4
+     - a search stage read the ended-job vector when a token started and again when it left,
+       and the two reads agreed only because an abort also cleared the stage's counts
+     - low
+     - a stage decides once per token whether it uses its bank and carries the decision
+       (``holds_bank``) to the release
+     - ``search_pipe``, ``search_stage_order`` (``make formal``)
+   * - CH-5
+     - the saturations of values that no input can push past their width (the extended
+       matrix, the unit column, the diagonal and the projections in tdm_qr, the rotation
+       coefficients of tdm_lll and the clamp of the reciprocal square root) could never be
+       reached by a test
+     - low
+     - removed, with the bounds in the numerics document, sections "Saturation bounds",
+       "Swap and rotation" and "Reciprocal square root". The tdm_qr checker asserts the
+       bounds on ``R`` and ``Qh``
+     - ``qr``, ``common_rsqrt``, ``lll_unit``, ``top_full_scale_1_4``,
+       ``top_full_scale_5_8``
+   * - RV-1
+     - a recompute ended by the cap of 16 while ``swap_cap`` is above 16, with consumers
+       already loaded from the first entry, mixed old and new state into LLRs that were not
+       erased
+     - high
+     - tdm_lll sets header bit 159 when the recompute cap ended the loop below
+       ``swap_cap``. The loader erases the PRB from the failing consumer on when a consumer
+       was loaded before the hit, the recomputed entry has the bit set and the first
+       entry had it clear
+     - ``search_fe.test_recompute_cap_late``, ``search_fe.test_recompute_cap_first``,
+       ``top_scoreboard``, ``top_capped_erase`` (fails, see the known issues)
+   * - RV-2
+     - PRBs dropped and replayed behind a recompute were reduced at the descriptor's cap,
+       so the recovery could exceed 2,000 cycles
+     - medium
+     - replayed PRBs carry the recomputed flag (``tuser`` bit 7), are reduced with the cap
+       of 16 and are written as new entries. A hit while the entry of the replayed PRB is
+       being written still adds 2,257 cycles in ``recompute_heavy``, which is listed in the
+       known issues
+     - ``recompute`` (at most 1,809 cycles added), ``recompute_heavy`` (fails),
+       ``top_replay_delay`` (fails on the error log entry, see the known issues)
+   * - RV-3
+     - a fault in header word 1 or 4 in the RAM and in the copy left the erased context
+       without a trusted PRB number, sequence number or channel entry, so the PRB's tokens
+       could wait until an abort
+     - low
+     - a second flop copy of the identity fields (``job.seq``, ``prb``, ``chan_entry``) with
+       its own parity, so any two faults in one header word are survived
+     - ``search_fe_header.test_header_untrusted_identity``
+   * - RV-4
+     - the recompute table of the preprocessing document gave 339 cycles for an 8-layer
+       PRB in tdm_qr, where ``test_cycle_budget`` measures 356
+     - low
+     - document corrected
+     - ``qr``

@@ -73,9 +73,10 @@ A bounded proof shows that no trace of up to its depth in cycles, counted from r
 assertion. An unbounded proof holds for traces of any length. An induction proof adds invariants to the
 harness as assertions, so that every state that satisfies them for the induction depth also satisfies
 them one cycle later. The invariants are then proven as well, not assumed. The cover runs show that the
-traces the bounded proofs search are not empty: within the same depth, tokens leave the search pipeline
-(the marked one among them), a marked RE leaves ``tdm_out`` with four beats, and the record of a marked
-job end is taken while another job end is inside.
+harnesses do not exclude the traffic they are meant to check. Within 16 cycles, tokens leave the search
+pipeline (the marked one among them), which is the depth of ``search_pipe_order``. Within 12 cycles, a
+marked RE leaves ``tdm_out`` with four beats, and the record of a marked job end is taken while another
+job end is inside.
 
 Every harness starts in reset and leaves ``rst_n`` free afterwards, so resets in mid-traffic are part of
 every proof. The counters of the harness clear with the reset, like the unit.
@@ -205,8 +206,8 @@ enumeration starts, so it sees no other delay, and a token that needs no search 
 
 ``search_stage_progress`` proves the bound at the proof size. The harness holds the output ready,
 counts the cycles in which a token is inside and none leaves, and asserts that the count stays below
-``N``. The bank checks at the input (``bank_ok``, ``needs_bank``, ``out_needs_bank`` and ``erase_now``)
-are cut and left free, because they only decide when a token is accepted and whether it is searched, so
+``N``. The bank checks at the input (``bank_ok``, ``needs_bank`` and ``erase_now``) are cut and left
+free, because they only decide when a token is accepted and whether it is searched, so
 the proof holds for every pattern of acceptance and search. The induction needs these invariants, which
 are asserted and proven with the bound:
 

@@ -587,7 +587,7 @@ Rayleigh channels at 8x8 64QAM, 23 dB and delta 0.99 with a swap cap of 255. The
    * - engine cycles of the two heaviest channels without the cap
      - 1,850 and 1,531
    * - tdm_qr cycles of an 8-layer PRB (section "Cycle budget" of tdm_qr)
-     - 339
+     - 356
 
 Checks
 ~~~~~~

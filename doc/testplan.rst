@@ -1,9 +1,11 @@
-Top-level test plan
-===================
+Test plan
+=========
 
 The top-level testbench drives ``tdm_top`` through its flat ports and checks every output
 beat against the bit-true reference model. It is a cocotb testbench in ``dv/top`` and runs on
-the simulator with the bound checkers of ``rtl/tdm_sim.f``.
+the simulator with the bound checkers of ``rtl/tdm_sim.f``. The units that are hardest to
+reach from the top level have testbenches of their own, listed in "Unit tests" below, and
+the model has its own tests.
 
 Testbench
 ---------
@@ -83,8 +85,8 @@ simulation:
 It prints the cycles per vector, the busy cycles per PRB of tdm_qr and tdm_lll from the
 performance counters, and the count of tightened REs, and fails when a target is missed.
 
-Tests
------
+Top-level tests
+---------------
 
 .. list-table::
    :header-rows: 1
@@ -94,7 +96,7 @@ Tests
      - what it covers
      - cover points
      - findings
-   * - ``top_fixed_1_2`` to ``top_fixed_7_8``
+   * - ``top_fixed_1_2``, ``top_fixed_3_4``, ``top_fixed_5_6``, ``top_fixed_7_8``
      - LLL off and fixed expansion, every layer count with every modulation on all layers, one
        or two PRBs each, random M, C, scale and PRB range
      - 1 to 8 layers x 4 modulations, input gaps, output backpressure, 1 to 4 output beats per RE
@@ -120,8 +122,9 @@ Tests
      - M = 1, 4 and 8
      -
    * - ``top_lll_random``
-     - random jobs with LLL and adaptive expansion, heavy gaps and backpressure
-     - swap caps 1, 3 and 255
+     - random jobs with LLL and adaptive expansion, swap caps drawn from 1, 3 and 255,
+       heavy gaps and backpressure
+     - swap caps 1 and 255
      -
    * - ``top_back_to_back``
      - four jobs with different parameters pushed and streamed at once, RE stream slowed
@@ -149,8 +152,10 @@ Tests
      - ``RANK_DEF`` flag and count
      -
    * - ``top_full_scale``
-     - channel and samples at full scale with noise variance 0 and 1
-     - saturation in every stage
+     - full-scale channels and samples at 8 layers with LLL off and noise variance 0, at
+       8 layers with LLL on and noise variance 1, and at 3 layers with LLL on and noise
+       variance 0, with ``llr_scale`` 255 and M = 8
+     - full-scale inputs through every unit
      -
    * - ``top_full_scale_1_4``, ``top_full_scale_5_8``
      - full-scale channels and samples, half of the REs matched in sign to a channel column,
@@ -160,14 +165,15 @@ Tests
      - saturation in tdm_qr, the search stages and the LLR clip
      -
    * - ``top_swap_cap``
-     - 8x8 64QAM with delta 0.99 and swap caps 0, 1 and 2
-     - ``capped`` flag and ``LLL_CAP`` count
+     - 8x8 64QAM with delta 0.99 and swap caps 0 to 3. The ``LLL_CAP`` count must equal
+       the PRBs that the model caps
+     - ``capped`` flag and ``LLL_CAP`` count, swap caps 0, 1 and 3
      -
    * - ``top_t_overflow``
      - 3 layers whose second column is 300 times the first. PRB 0 overflows ``T`` in a
        size reduction and PRB 1 in the one-half correction, then a clean job
      - ``capped`` flag from an overflow, ``LLL_OVERFLOW`` count, correction overflow
-     -
+     - CH-2
    * - ``top_abort_held``
      - abort with and without flush while the output is held, then the next job
      - erased REs with the aborted flag, cut PRB, flushed record ahead of the running one
@@ -176,7 +182,9 @@ Tests
      - watchdog limit 1, LLR clip 40, and a backlog watermark of 0 that tightens every RE
      - ``WATCHDOG`` and ``TIGHTENED`` events, ``c_eff``
      - DR-02
-   * - ``top_framing_ch_*``, ``top_framing_re_*``
+   * - ``top_framing_ch_missing_tlast``, ``top_framing_ch_early_tlast``,
+       ``top_framing_ch_dropped_beat``, ``top_framing_ch_skipped_prb`` and the same four
+       with ``re``
      - missing tlast, early tlast, a dropped beat and a skipped PRB on each stream, each against
        a clean run of the same data
      - erased PRB, framing events, recovery figure
@@ -208,7 +216,7 @@ Tests
        backpressure. The hit PRB must not be erased, and ``LLL_CAP`` must count every PRB
        that left capped, the replayed PRB 1 (26 swaps) included
      - recompute swap cap, ``LLL_CAP`` from the recompute, recovery figure
-     -
+     - CR-08, CH-3
    * - ``top_replay_delay``
      - the same two PRBs in reverse order, with a state-buffer hit on the header of PRB 0
        while tdm_lll reduces the 67-swap PRB 1. Both PRBs must carry the recomputed flag,
@@ -216,14 +224,14 @@ Tests
        idle time against a clean run is the recovery figure. Then a job with pauses and
        backpressure
      - replay behind a recompute, recomputed flag of a replayed PRB, recovery figure
-     -
+     - RV-2
    * - ``top_capped_erase``
      - the 67-swap PRB as PRB 0, with the state buffer armed 100 and 180 cycles before its
        entry commits in a clean run, so that a word read after the front end load is hit.
        The PRB must leave erased in at least one of the two runs, then the same data clean
        and a further job
      - recomputed, capped and erased PRB, recovery figure
-     -
+     - RV-1
    * - ``top_abort_recompute``
      - an abort after tdm_qr has redone the hit PRB and before tdm_lll has finished it,
        then the same data clean and a further job
@@ -245,6 +253,16 @@ Tests
        jobs and the RE stream in the first, a third job queued behind them
      - marker-only job, flushed record first, queued job run after the abort
      - DR-09
+   * - ``top_random_init``
+     - ``top_fixed_1_2`` started from random register and memory values through the
+       simulator's two-state mode
+     - reset from an unknown state
+     -
+   * - ``top_scoreboard``
+     - the scoreboard rules for the recomputed and erased flags, run on output REs of the
+       job model without the simulator, with outputs that break a rule rejected
+     - recomputed, capped and erased PRB
+     - RV-1, RV-2
    * - throughput run
      - the full 273-PRB 8x8 64QAM job at 23 dB with the operating C, no pauses
      - cycles per vector, preprocessing cycles per PRB, no tightened RE
@@ -288,6 +306,11 @@ adaptive expansion on) checked all 39,312 REs bit-exact and gave the following f
      - 0
      - 0 (met)
 
+These figures were measured before the products of tdm_qr and tdm_lll were split over
+more pipeline stages, which raised the tdm_qr cycles of an 8-layer PRB from 339 to 356
+(preprocessing document, section "Cycle budget"). ``make throughput`` has not been run
+since.
+
 The busy counters count only the cycles in which a unit computes or writes its result, as
 the interface document defines them. An earlier count that included the cycles in which a
 finished PRB waited for a full state buffer gave 825 cycles per PRB, which was the pace of
@@ -296,7 +319,8 @@ the search rather than that of the preprocessing.
 The recovery figures below come from ``make test`` (the tests ``top_abort_recovery``,
 ``top_abort_recompute``, ``top_queue_ring_abort``, ``top_descriptors``,
 ``top_framing_*``, ``top_parity_*``), each with the output not backpressured until the
-figure is taken.
+figure is taken. ``top_replay_delay`` and ``top_capped_erase`` also log recovery figures,
+but both fail before they reach them (see the known issues), so their figures are missing.
 
 .. list-table::
    :header-rows: 1
@@ -305,7 +329,7 @@ figure is taken.
      - cycles (limit 2,000)
      - measured as
    * - abort, no other job queued
-     - 1,220
+     - 1,223
      - from the abort write to ``STATUS.IDLE``
    * - rejected push
      - 26
@@ -317,22 +341,141 @@ figure is taken.
      - 0
      - added to the idle time
    * - channel framing error of every kind
-     - below 0 (at most -399)
+     - below 0 (at most -402)
      - added to the idle time, because the erased PRB skips the search
    * - channel buffer parity hit
-     - -564
+     - -573
      - added to the idle time
    * - state buffer parity hit
-     - 573
+     - 579
+     - added to the idle time
+   * - state buffer parity hit on a PRB that needs 67 swaps
+     - 1,569
      - added to the idle time
    * - abort during a recompute
-     - 905
+     - 920
      - from the abort write to ``STATUS.IDLE``
    * - abort with the queue and ring full
-     - 665
+     - 647
      - from the abort write to ``STATUS.IDLE``
 
-The accuracy sweep runs on the model alone (see the model document). ``top_random_init``
-runs the fixed-expansion test of one and two layers from random register and memory values,
-through the simulator's two-state mode, and the coverage document describes the Verilator
-runs of every test.
+The accuracy sweep runs on the model alone (see the model document), and the coverage
+document describes the Verilator runs of every test.
+
+Unit tests
+----------
+
+Each unit test is registered in the ``tests.toml`` of its folder below ``dv/unit`` and runs
+with ``make test``, with its unit's bound checkers bound in. Expected values come from the
+bit-true model, from a Python model of the unit's rules or, for the reciprocal square root,
+from an independent implementation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - what it checks
+   * - ``common_fifo``, ``common_fifo_registered``, ``common_fifo_single``
+     - ``tdm_fifo`` with the head word shown at depth 5, with a registered output at depth
+       4 and at depth 1: fill to full, a push against full, drain to empty, and random
+       valid and ready against a queue model
+   * - ``common_elastic``
+     - ``tdm_elastic``: random handshakes with every word checked in order, one word per
+       cycle when both sides are willing, and two words held under a stalled output
+   * - ``common_ram_flops``, ``common_ram_macros``, ``common_ram_wide_macros``
+     - ``tdm_ram_sp`` built from flops (64 x 32), from 256 x 64 macros (600 x 70) and from
+       256 x 256 macros (192 x 288): each word read back at both ends and in every row of
+       macros, and random reads and writes against a dictionary
+   * - ``common_rsqrt``
+     - ``tdm_rsqrt`` against an independent implementation: every input below ``2^14``,
+       every normalized mantissa at several exponents, random inputs up to ``2^48`` with
+       bubbles, and a relative error below ``1e-4``
+   * - ``ctl``
+     - register map, reset values, access types and ``SLVERR``, every descriptor rule
+       broken once, queue and ring full, write order and races, abort with and without
+       flush, events, log and counters, reset in traffic with an access in the first cycle
+       after it, requests in the same cycle, sequence number reuse, repeated tags and the
+       timing of the abort response
+   * - ``ingest_normal``
+     - jobs of several PRB ranges with random gaps and ready, and a channel stream that
+       finishes several jobs before the RE stream starts
+   * - ``ingest_framing_ch``, ``ingest_framing_re``
+     - every framing fault on the channel stream and on the RE stream against the framing
+       rules of the model
+   * - ``ingest_errors``
+     - a parity flip in each buffer, reads that meet stream writes to their bank, reads
+       that wait while every odd PRB is missing, an abort with the streams in different
+       jobs, aborts under backpressure, with a flush, when idle, in an erased range and
+       twice, and a reset in mid-traffic with a beat taken in the first cycle after it
+   * - ``ingest_random``
+     - random framing faults on both streams at once against the framing rules
+   * - ``ingest_abort``
+     - two aborts a few cycles apart, an abort after a job's closing token, an unstarted
+       erased range behind another job's data, and a job that reuses the sequence number
+       of a job closed by a marker
+   * - ``qr``
+     - ``tdm_qr`` against the model's QR on every layer count with random grants and
+       stalls, corner channels, the cycles per PRB, erased PRBs and channel parity, ended
+       jobs, a recompute that interrupts a PRB, a commit report for the second list entry,
+       and channels that saturate the column update and the shift vector in each direction,
+       each confirmed in the model
+   * - ``lll_unit``
+     - ``tdm_lll`` against the model on 8x8 64QAM with its cycle figures, every layer count
+       at delta 0.50 and 0.99, swap caps, ``T`` overflow in a size reduction and in a
+       one-half correction, PRBs that need one-half corrections, crafted states and
+       full-scale channels that saturate ``mu``, the updates of ``W``, the rotations and the
+       outputs (each branch counted in the reference), LLL off, an erased PRB, an ended
+       job, the recompute cap of 16 with descriptor caps of 3 and 255, and a reset while
+       the engine reduces and the writer writes, with a PRB offered in the first cycle
+       after it
+   * - ``state_buf``
+     - ``tdm_state_buf`` against a Python model of its entries under random writes,
+       commits, reads, pops, invalidations, redo writes, drops and parity flips, with a
+       fast, a busy and a slow reader and aborts. Every bit of every header word flipped in
+       the RAM must be repaired from the flop copy, and a copy that fails its own check
+       must repair nothing
+   * - ``recompute``
+     - tdm_qr, tdm_lll and tdm_state_buf on the recompute path against the model: a
+       recompute with the buffer full, with a result waiting in tdm_qr, in mid-reduction,
+       two in a row, with the job ended during the redo, after a real parity flip, and a
+       hit while a heavy PRB is in the engine, which must be replayed with the recompute
+       cap. The delay that the hit adds to the heavy PRB must stay within 2,000 cycles
+       (at most 1,809 in ``make test``)
+   * - ``recompute_heavy``
+     - the same hit while the entry of the heavy PRB is being written, with the same
+       limit. The test fails with 2,257 cycles added (see the known issues)
+   * - ``search_fe``
+     - the search front end against the model's front end: PRB switches, the backlog
+       rule, one and two parity hits, a second hit after the first stages were loaded, a
+       capped recompute that erases its PRB from stage 7 on, a header hit on such a PRB
+       before any load, a hit on the first header word, ended jobs, an all-erased PRB that
+       arrives before its state, aborts, and full-scale inputs that drive ``y0`` and
+       ``y_red`` into both saturation bounds in both parts
+   * - ``search_fe_header``
+     - the front end on the real state buffer, with each bit of each of the 5 header words
+       flipped in the RAM, header words that fail in the RAM and in the copy, identity
+       bits that fail in both, and an untrusted header of an ended job
+   * - ``search_pipe``, ``search_pipe_small``, ``search_pipe_small_macros``
+     - the stages against the model's search at full size, at ``LEVELS`` 4 and ``M_MAX``
+       2, and at that size on the RAM macro models: every layer count and modulation mix,
+       PRB switches, watchdog limits, ties and halves, every saturation and shift clamp of
+       a stage (counted in the model), erased and marker tokens, erased REs before their
+       bank, an abort mid-PRB, a reset in mid-traffic and the cycles per RE
+   * - ``bank_tag``
+     - a small pipeline and ``tdm_llr`` run with a token of the loaded PRB, which must
+       pass, and with a token of another PRB, which must fire the bank tag assertions
+   * - ``llr``
+     - ``tdm_llr`` against the model's LLR function: random lists, far-off candidates,
+       duplicates and ties, clip and gain settings, erased REs and markers, erased REs
+       before their bank, an abort, py3gpp mapping, full-scale metrics, the gain extremes,
+       every clipped component, missing counter-hypotheses and a clip of zero
+   * - ``out``
+     - ``tdm_out``: random jobs under random backpressure, one beat a cycle for every RE
+       size, erased REs and markers, an abort under backpressure, the abort port rule,
+       and a reset in traffic with traffic from the first cycle after it
+   * - ``model``
+     - the model's own tests: the primitives and rounding, the QR and LLL invariants and
+       the one-half rule, agreement with the floating-point detector and with py3gpp, the
+       framing rules, the beats and the job model, and the accuracy and operating-point
+       scripts in their quick mode
