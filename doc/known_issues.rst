@@ -14,7 +14,18 @@ followed by a colon and the reason, as a bullet at the start of a line::
 
     * ``qr_basic.test_rank_deficient``: the pivot floor is not applied yet
 
-There are no failing tests.
+* ``recompute_heavy``: a parity hit on the second-last PRB while the entry of the heavy last
+  PRB is being written adds 2,257 cycles to that PRB, above the recovery limit of 2,000.
+  The flush drops the entry after the reduction has finished, so the recompute, the replay
+  at the cap of 16 and the rewrite of the entry all come on top. A hit while the PRB is
+  still in the engine adds at most 1,809 cycles (``recompute``).
+* ``top_replay_delay``: the error log entry of the state parity hit names PRB 101 of the
+  previous job instead of PRB 100 of the hit job. The hit is on header word 0, and the
+  front end takes the logged PRB and tag from its header register, which still holds the
+  header read before. The REs and the record of the job match the model.
+* ``top_capped_erase``: in the first run, PRB 0 leaves without the recomputed flag, so the
+  error armed 100 cycles before the commit of PRB 0 in the clean run did not land in PRB
+  0's entry. The cause has not been found.
 
 Missed targets and missing features
 -----------------------------------
@@ -33,33 +44,33 @@ Missed targets and missing features
   because neither detector made an error in the 256,000 to 1,536,000 bits per point that
   ``make accuracy`` runs. About 10^8 bits per point would be needed for 100 errors, which
   the bit-true model cannot run in reasonable time.
-* Recovery after a state-buffer parity hit on a PRB that needs many LLL swaps can exceed
-  2,000 cycles (design review CR-08). The figure is measured only for the PRB of
-  ``top_parity_state``.
-* Formal: the search pipeline proofs are bounded (depth 16 for order, 24 for progress) on
-  an instance with 2 levels and ``M`` = 2 and an abstracted data path, progress of a token
-  that is searched is not proven, and tdm_out is proven to depth 12 only. The formal
-  document gives the details.
-* Coverage: no test reaches the saturation branches of tdm_qr, tdm_lll, the search and
-  tdm_llr, so the test plan's saturation in every stage is not shown. Verilator records no
-  count for the case items of the package functions.
+* Recovery after a state-buffer parity hit can exceed 2,000 cycles when the hit comes while
+  the entry of a PRB that needs many LLL swaps is being written (``recompute_heavy``, 2,257
+  cycles added). At the top level, a hit on a 67-swap PRB adds 1,569 cycles
+  (``top_parity_heavy``). The delay of a PRB replayed behind a recompute and of a capped
+  recompute that erases its PRB are not measured at the top level, because
+  ``top_replay_delay`` and ``top_capped_erase`` fail.
+* Formal: the proofs of the whole search pipeline are bounded (depth 16 for order, 24 for
+  progress, on 2 levels and ``M`` = 2), and the pipeline progress proof covers only tokens
+  that need no search. The stage, context queue and tdm_out proofs are unbounded. The stage
+  proofs run with a context queue of 4, and the stage progress proof with ``M_MAX`` 2 only.
+  The formal document gives the details.
+* Coverage: ``make coverage`` has not been run since the saturation tests, the header
+  copies, the one-half correction and the recompute cap were added. Verilator records no
+  count inside the clamp functions or for the case items of the package functions, so the
+  saturation in every stage is shown by the tests that count it (coverage document,
+  section "Saturation").
+* Throughput: the ``make throughput`` figures predate the pipeline changes of tdm_qr and
+  tdm_lll and have not been measured again.
 
 Weaknesses found by review or probes
 ------------------------------------
 
-* A parity hit on a state header word builds the recompute request from the header word
-  that was read with the error. A real bit flip in the PRB fields of the header would
-  recompute the wrong PRB.
-* The size-reduction condition of the reduced basis holds to 0.55 of the diagonal rather
-  than 0.5, because the reciprocals of the diagonal carry rounding errors over the swaps.
-  The LLL checker allows for this.
-* A search stage reads the ended-job vector at a token's entry and again at its exit. The
-  two agree only because the vector changes with an abort, which also clears the stage's
-  counts, as a formal run with a freely changing vector showed.
+* One correction towards one half is not enough for every PRB. A rank-deficient 6-layer
+  PRB with diagonals near the pivot floor needs a second one, so its reduced basis is not
+  size reduced to one half. tdm_lll flags such a PRB as ``residual``, and the LLL checker
+  leaves it out of the one-half rule.
 * py3gpp's demodulator covers QPSK and 16QAM only, so the LLR signs of 64QAM and 256QAM are
   checked against the bit-true model alone.
 * The search token queues take 8 RAM macros per stage, 128 in all, and the area of the
   search (1.86 million cells) has not been reviewed.
-* Not built as tests yet: an abort during a recompute, queue and ring full together with
-  an abort, ``T`` overflow at the top level (it is tested in ``lll_unit``), and a reset in
-  mid-traffic in the tdm_lll unit test.
