@@ -183,8 +183,9 @@ Top-level tests
      - ``WATCHDOG`` and ``TIGHTENED`` events, ``c_eff``
      - DR-02
    * - ``top_framing_ch_missing_tlast``, ``top_framing_ch_early_tlast``,
-       ``top_framing_ch_dropped_beat``, ``top_framing_ch_skipped_prb`` and the same four
-       with ``re``
+       ``top_framing_ch_dropped_beat``, ``top_framing_ch_skipped_prb``,
+       ``top_framing_re_missing_tlast``, ``top_framing_re_early_tlast``,
+       ``top_framing_re_dropped_beat``, ``top_framing_re_skipped_prb``
      - missing tlast, early tlast, a dropped beat and a skipped PRB on each stream, each against
        a clean run of the same data
      - erased PRB, framing events, recovery figure
