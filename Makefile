@@ -168,6 +168,21 @@ synth-$(1):
 endef
 $(foreach run,$(SYNTH_RUNS),$(eval $(call synth_rule,$(run))))
 
+# Search unit alone with every part kept as a module of its own, for its size by part. Not part of
+# make ci.
+SEARCH_PARTS := fe fe_bank rotate loader backlog y0_fifo pipe stage ctx expand centre count select sort8 \
+  merge gather
+SEARCH_PARTS_BUILD := $(SYNTH_BUILD)/search_parts
+SEARCH_PARTS_THREADS ?= 3
+
+.PHONY: synth-search-parts
+
+synth-search-parts:
+	@$(SYNTH) --top $(call synth_top,search) --out $(SEARCH_PARTS_BUILD) --sdc $(SYNTH_SDC) --define $(MACRO_DEFINE) \
+	  --models $(MACRO_MODELS) --threads $(SEARCH_PARTS_THREADS) --group 'search:tdm_search:' \
+	  $(foreach part,$(SEARCH_PARTS),--group '$(part):tdm_search_$(part):') -- $(call synth_files,search)
+	@python3 syn/search_parts.py $(SEARCH_PARTS_BUILD)
+
 # Layout of units, outside CI
 include syn/pnr.mk
 
