@@ -181,7 +181,7 @@ synth-search-parts:
 	@$(SYNTH) --top $(call synth_top,search) --out $(SEARCH_PARTS_BUILD) --sdc $(SYNTH_SDC) --define $(MACRO_DEFINE) \
 	  --models $(MACRO_MODELS) --threads $(SEARCH_PARTS_THREADS) --group 'search:tdm_search:' \
 	  $(foreach part,$(SEARCH_PARTS),--group '$(part):tdm_search_$(part):') -- $(call synth_files,search)
-	@python3 syn/search_parts.py $(SEARCH_PARTS_BUILD)
+	@python3 syn/search_parts.py $(SEARCH_PARTS_BUILD) $(SEARCH_PARTS)
 
 # Layout of units, outside CI
 include syn/pnr.mk

@@ -151,16 +151,16 @@ def base_name(module):
     return match.group(1) if match else module
 
 
-def part_figures(modules, counts, top):
+def part_figures(modules, counts, top, kept):
     """Figures of every part, over all its variants and instances."""
-    known = [module for module, _ in PARTS]
+    known = [module for module, _ in PARTS if module in kept]
     parts = {}
     for name, times in counts.items():
         if name == top:
             continue
         base = base_name(name)
         if base not in known:
-            raise ReportError(f"module {name} is not a part of {UNIT}")
+            raise ReportError(f"module {name} is not a kept part of {UNIT}")
         figures = modules[name]
         part = parts.setdefault(base, {"cells": 0, "registers": 0, "area": 0.0, "macros": 0,
                                        "latches": 0, "instances": 0})
@@ -176,14 +176,23 @@ def part_figures(modules, counts, top):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder", type=Path, help="report folder of the search unit run")
+    parser.add_argument("parts", nargs="*", help="parts kept in the run, without the tdm_search_ prefix")
     arguments = parser.parse_args()
+
+    # Check the kept parts against the known ones
+    known = [module for module, _ in PARTS]
+    kept = {UNIT} | {f"{UNIT}_{part}" for part in arguments.parts}
+    unknown = sorted(kept - set(known))
+    if unknown:
+        print(f"search parts: unknown parts {' '.join(unknown)}")
+        return 1
 
     try:
         print(f"search parts: reading {arguments.folder}")
         results = parse_results(arguments.folder / "results.rpt")
         modules, top = parse_cells(arguments.folder / "cells.rpt")
         counts = instance_counts(modules, top)
-        parts = part_figures(modules, counts, top)
+        parts = part_figures(modules, counts, top, kept)
     except ReportError as error:
         print(f"search parts: {error}")
         return 1
@@ -198,6 +207,8 @@ def main():
     print(f"{'part':<18}{'module':<22}{'inst':>5}{'cells':>10}{'registers':>11}{'area um2':>12}"
           f"{'macros':>8}{'share':>8}")
     for module, label in PARTS:
+        if module not in kept:
+            continue
         part = parts[module]
         share = 100.0 * part["area"] / unit["area"]
         print(f"{label:<18}{module:<22}{part['instances']:>5}{part['cells']:>10}{part['registers']:>11}"
