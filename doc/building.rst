@@ -38,6 +38,9 @@ Targets
        Python packages and calls this target.
    * - ``make synth``
      - Synthesizes the design (see the implementation document). Not part of ``make ci``.
+   * - ``make synth-search-parts``
+     - Synthesizes ``tdm_search`` alone with each part kept and prints its size by part (see the
+       implementation document). Not part of ``make ci``.
    * - ``make pnr``
      - Lays out every unit of ``PNR_UNITS`` in turn, proves each routed netlist equal to its RTL and
        prints the figures of each layout (see the layout section of the implementation document). The

@@ -177,6 +177,185 @@ layout (wires, clock tree and port buffers), which ``syn/report.py`` prints besi
 sizes cells only until that estimate meets the clock and trades the rest for area, so a slack close to zero
 there is expected. Hold is not timed before the layout.
 
+Size of the search
+~~~~~~~~~~~~~~~~~~
+
+``tdm_search`` holds most of the design's cells and macros. To see where they go, you synthesize the unit
+alone with each of its parts kept as a module of its own:
+
+.. code-block:: sh
+
+   make synth-search-parts
+
+The target synthesizes the unit through its testbench top, with the same build, libraries and constraints
+as ``make synth``, and writes the reports to ``build/syn/search_parts/``. ``syn/search_parts.py`` then
+prints the cells, registers, area and macros of every part over all its instances, and the total. A row
+counts the cells of the module itself and not those of the parts kept inside it, so the rows add up to the
+unit. The script fails when a report is missing, when a line cannot be parsed, when a module is not one of
+the parts or a part has no cells, and when the parts do not add up to the totals of the run.
+``SEARCH_PARTS_THREADS`` sets the threads (3 by default). The target is not part of ``make ci``.
+
+The figures below were measured by ``make synth-search-parts`` at commit ``938f8c1``. The run took 17
+minutes on 3 threads and peaked at 6.6 GB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 13 13 14 9 13
+
+   * - Part
+     - Instances
+     - Cells
+     - Registers
+     - Area (um2)
+     - Macros
+     - Share of area
+   * - ``tdm_search``, unit top
+     - 1
+     - 162
+     - 12
+     - 19.2
+     - 0
+     - 0.0%
+   * - ``tdm_search_fe``, front end
+     - 1
+     - 8,310
+     - 2,314
+     - 1,217.5
+     - 0
+     - 0.3%
+   * - ``tdm_search_fe_bank``, front end banks
+     - 1
+     - 31,946
+     - 10,368
+     - 4,770.0
+     - 0
+     - 1.2%
+   * - ``tdm_search_rotate``, rotation
+     - 1
+     - 144,778
+     - 23,219
+     - 21,495.7
+     - 0
+     - 5.5%
+   * - ``tdm_search_loader``
+     - 1
+     - 1,002
+     - 205
+     - 131.3
+     - 0
+     - 0.0%
+   * - ``tdm_search_backlog``
+     - 1
+     - 607
+     - 62
+     - 71.6
+     - 0
+     - 0.0%
+   * - ``tdm_search_y0_fifo``, y0 side FIFO
+     - 1
+     - 2,203
+     - 606
+     - 3,412.9
+     - 9
+     - 0.9%
+   * - ``tdm_search_pipe``, stage input buffers
+     - 1
+     - 109,106
+     - 35,958
+     - 17,319.6
+     - 0
+     - 4.4%
+   * - ``tdm_search_stage``, coefficient banks, token start and slot table
+     - 16
+     - 166,179
+     - 42,544
+     - 23,827.0
+     - 0
+     - 6.1%
+   * - ``tdm_search_ctx``, context queue
+     - 16
+     - 1,338
+     - 224
+     - 94,237.0
+     - 62
+     - 24.1%
+   * - ``tdm_search_count``, child count
+     - 16
+     - 150,766
+     - 30,554
+     - 22,378.2
+     - 0
+     - 5.7%
+   * - ``tdm_search_centre``, centre and interference
+     - 16
+     - 219,958
+     - 47,046
+     - 34,122.1
+     - 0
+     - 8.7%
+   * - ``tdm_search_expand``, enumerator
+     - 16
+     - 341,254
+     - 93,216
+     - 53,484.7
+     - 0
+     - 13.7%
+   * - ``tdm_search_sort8``, sort
+     - 16
+     - 125,590
+     - 34,240
+     - 18,295.3
+     - 0
+     - 4.7%
+   * - ``tdm_search_merge``, merge
+     - 48
+     - 368,055
+     - 85,872
+     - 50,755.3
+     - 0
+     - 13.0%
+   * - ``tdm_search_gather``, result and parent queues, output register
+     - 16
+     - 311,498
+     - 78,912
+     - 46,038.1
+     - 0
+     - 11.8%
+   * - ``tdm_search``, total
+     - 1
+     - 1,982,752
+     - 485,352
+     - 391,575.6
+     - 71
+     - 100%
+
+``tdm_search_select`` holds only the sort and its three merges and has no cells of its own. The testbench
+top adds 356 cells and 25.9 um2. Keeping the parts costs some area, because synthesis cannot optimize
+across their borders. The same run with no part kept (``make synth-search-parts SEARCH_PARTS=``, on the
+same RTL) gives 1,913,938 cells, 481,396 registers and 387,629.3 um2 for the unit, so the table is 3.6%
+high in cells and 1.0% in area. The unit is much smaller than in the ``make synth`` run above (472,155.5
+um2 at commit ``effd637``), mainly because its context queues have since dropped 65 macros (98,632 um2).
+
+The 16 stages take 92% of the area, about 22,500 um2 each, and the front end with its banks 7.1%. The
+context queues are the largest part, and almost all of their area is their 62 macros of 64 by 256 bits
+(1,517 um2 each). A queue of 16 tokens uses a quarter of the words of its macros, which makes its width
+and not its depth set the macro count. The sort and the merges come next with 17.6%. Every layer of the
+sorting and merging networks registers its elements of 45 bits, each with a 32-bit metric, and the merges
+alone hold 85,872 registers. The enumerator (13.7%) computes the partial distances and path metrics of
+eight children a cycle over 9 stages. The gather part keeps its result queue of 8 lists in flops (38,912
+registers over the 16 stages), because 8 lists stay below the size at which an array is mapped to a
+macro. Registers make up 36% of the unit's area.
+
+The context queue already drops the metrics, the symbols of the stage's own level and below, and the
+targets of its own level and above, which brings its macros from 128 to 62 (see the search document,
+section "Context queue"). Synthesis also removes register bits that nothing reads, such as the candidate
+position of every element in the result queue and the coefficients left of a stage's own row. The depth
+of the context queue (16 tokens) and of the y0 FIFO (256 words) must stay, for the reasons in the search
+document, section "Queue depths". With 128 words in the y0 FIFO the front end stalls and the job misses
+its target. With 8 tokens in the context queue a stage runs the adaptive load of its test above the
+allowed cycles per RE, and the queue would still take the same macros. The depth of the result and parent
+queues (8) has not been swept.
+
 Failing paths
 -------------
 

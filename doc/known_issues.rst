@@ -58,8 +58,11 @@ Weaknesses found by review or probes
   counts, as a formal run with a freely changing vector showed.
 * py3gpp's demodulator covers QPSK and 16QAM only, so the LLR signs of 64QAM and 256QAM are
   checked against the bit-true model alone.
-* The search token queues take 8 RAM macros per stage, 128 in all, and the area of the
-  search (1.86 million cells) has not been reviewed.
+* The search unit still holds state that its job does not need. The enumerator keeps a copy
+  of its parents one cycle late (8,480 registers over the 16 stages), and every token carries
+  50 bits of job parameters that nothing after the front end reads, which cost 2 context-queue
+  macros and 2,400 registers in the stage outputs and input buffers. The implementation
+  document, section "Size of the search", gives the area of each part.
 * Not built as tests yet: an abort during a recompute, queue and ring full together with
   an abort, ``T`` overflow at the top level (it is tested in ``lll_unit``), and a reset in
   mid-traffic in the tdm_lll unit test.

@@ -79,7 +79,7 @@ step, their versions and their commands are in [tools/README.rst](tools/README.r
 | `include/` | `tdm_regs.h`, the register map as software sees it |
 | `dv/` | reference model (`dv/model`), unit and top-level tests, formal harnesses, mutant table, coverage runner |
 | `doc/` | specification and user guide in reStructuredText |
-| `syn/` | timing constraints and the synthesis report reader |
+| `syn/` | timing constraints and the synthesis report readers |
 | `scripts/` | the mutant draw and run scripts and the generator of the reciprocal square root table |
 | `tools/` | everything that names the team's own tools |
 
