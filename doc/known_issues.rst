@@ -72,5 +72,8 @@ Weaknesses found by review or probes
   leaves it out of the one-half rule.
 * py3gpp's demodulator covers QPSK and 16QAM only, so the LLR signs of 64QAM and 256QAM are
   checked against the bit-true model alone.
-* The search token queues take 8 RAM macros per stage, 128 in all, and the area of the
-  search (1.86 million cells) has not been reviewed.
+* The search unit still holds state that its job does not need. The enumerator keeps a copy
+  of its parents one cycle late (8,480 registers over the 16 stages), and every token carries
+  50 bits of job parameters that nothing after the front end reads, which cost 2 context-queue
+  macros and 2,400 registers in the stage outputs and input buffers. The implementation
+  document, section "Size of the search", gives the area of each part.
