@@ -488,8 +488,9 @@ module tdm_search_loader
   assign header_pending = (state == HEADER_READ) || (state == HEADER_WAIT)
                        || ((state == IDLE) && state_rd.avail);
 
-  // Parity event
+  // Parity event. Take the PRB that the buffer names with the word, because the header
+  // register may still hold the previous entry when a header word fails.
   assign parity_hit = retire && state_rd.perr && !error && !discard;
-  assign parity_info = {header.info.job.tag, header.info.prb};
+  assign parity_info = {state_rd.rtag, state_rd.rprb};
 
 endmodule

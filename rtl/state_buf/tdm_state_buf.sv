@@ -20,13 +20,19 @@ module tdm_state_buf
   localparam int unsigned HDR_USED = ($bits(tdm_state_hdr_t) + SWORD_W - 1) / SWORD_W;
   localparam int unsigned HDR_INDEX_W = $clog2(HDR_USED);
 
-  // Header bits that name the PRB (job sequence number, PRB number and channel entry)
+  // Header bits that name the PRB (job sequence number and tag, PRB number and channel entry)
   localparam int unsigned INFO_LSB = $bits(tdm_gain_t) + MAX_LAYERS * PERM_W;
   localparam int unsigned CHAN_LSB = INFO_LSB + $bits(tdm_prb_flags_t) + 3;
+  localparam int unsigned PRB_LSB = CHAN_LSB + CH_ENTRY_W;
   localparam int unsigned SEQ_LSB = INFO_LSB + $bits(tdm_prb_info_t) - SEQ_W;
+  localparam int unsigned TAG_LSB = SEQ_LSB - TAG_W;
+  localparam int unsigned TAG_WORD = TAG_LSB / SWORD_W;
+  localparam int unsigned TAG_OFFSET = TAG_LSB % SWORD_W;
+  localparam int unsigned PRB_WORD = PRB_LSB / SWORD_W;
+  localparam int unsigned PRB_OFFSET = PRB_LSB % SWORD_W;
   localparam logic [HDR_USED*SWORD_W-1:0] IDENTITY_MASK =
       ((HDR_USED*SWORD_W)'((1 << (CH_ENTRY_W + PRB_W)) - 1) << CHAN_LSB)
-    | ((HDR_USED*SWORD_W)'((1 << SEQ_W) - 1) << SEQ_LSB);
+    | ((HDR_USED*SWORD_W)'((1 << (SEQ_W + TAG_W)) - 1) << TAG_LSB);
 
   logic [ENTRY_W-1:0] head;
   logic [ENTRY_W-1:0] tail;
@@ -70,6 +76,13 @@ module tdm_state_buf
   logic [SWORD_W-1:0] read_mask;
   logic [SWORD_W-1:0] mask_select;
   logic identity_good;
+
+  logic [TAG_W-1:0] head_tag;
+  logic [PRB_W-1:0] head_prb;
+  logic [TAG_W-1:0] pending_tag;
+  logic [PRB_W-1:0] pending_prb;
+  logic [TAG_W-1:0] read_tag;
+  logic [PRB_W-1:0] read_prb;
 
   // The reader owns the port in any cycle it reads, because its latency is fixed
   assign space = (count != COUNT_W'(STATE_ENTRIES));
@@ -238,11 +251,34 @@ module tdm_state_buf
     end
   end
 
+  // Name the entry of each word read from the flop copies, which an error read from the RAM
+  // cannot have changed. The identity copy stands in for a full copy word that fails its own
+  // check. The names travel with the read, because a read may be issued as its entry is popped.
+  assign head_tag = (^header_copy[head][TAG_WORD])
+                  ? identity_copy[head][TAG_WORD][TAG_OFFSET +: TAG_W]
+                  : header_copy[head][TAG_WORD][TAG_OFFSET +: TAG_W];
+  assign head_prb = (^header_copy[head][PRB_WORD])
+                  ? identity_copy[head][PRB_WORD][PRB_OFFSET +: PRB_W]
+                  : header_copy[head][PRB_WORD][PRB_OFFSET +: PRB_W];
+
+  always_ff @(posedge clk) begin
+    if (state_rd.rd_en) begin
+      pending_tag <= head_tag;
+      pending_prb <= head_prb;
+    end
+    if (read_pending) begin
+      read_tag <= pending_tag;
+      read_prb <= pending_prb;
+    end
+  end
+
   assign state_rd.avail = (count != '0) && complete[head];
   assign state_rd.rvalid = read_valid;
   assign state_rd.rdata = read_data;
   assign state_rd.perr = read_valid && read_error;
   assign state_rd.repaired = read_valid && read_repaired;
+  assign state_rd.rtag = read_tag;
+  assign state_rd.rprb = read_prb;
 
   // Control sideband
   assign ctl.event_hit = '0;

@@ -33,6 +33,7 @@ class BufferBench(Bench):
         self.invalidated = False
         self.committed = None
         self.flipped = []
+        self.expected_parity = None
 
     async def start(self):
         dut = self.dut
@@ -122,12 +123,14 @@ def info_of(words):
 
 async def run_flips(dut, seed, flips, untrusted=()):
     """One PRB per flip between clean PRBs, each flip repaired by the copy unless listed as
-    untrusted, in which case the copy fails too and the PRB must come out erased."""
+    untrusted, in which case the copy fails too and the PRB must come out erased. Every flip
+    must raise one parity event that names its PRB."""
     bench = BufferBench(dut, seed=seed, watermark=0xFFFF)
     await bench.start()
     rng = random.Random(seed)
     job = Job(layers=2, mods=(1, 2), m=4, c=40, tag=seed & 0xFF, seq=seed % 16, prb_count=273)
     expected = []
+    bench.expected_parity = []
     items = [None] + list(flips) + [None]
     for number, flip in enumerate(items):
         broken = flip is not None and flip in untrusted
@@ -136,6 +139,8 @@ async def run_flips(dut, seed, flips, untrusted=()):
                 last_prb=number == len(items) - 1, hits=hits, second_hit=broken)
         entry = bench.entries[-1]
         entry.flip = None if flip is None else (flip[0], flip[1], broken)
+        if flip is not None:
+            bench.expected_parity.append((job.tag, number))
         if flip is not None and not broken:
             request = info_of(entry.words)
             request["recompute"] = 1
@@ -188,6 +193,47 @@ async def test_header_word_4(dut):
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_data_word_flips(dut):
+    """Flips in the front end's words of Qh, s, Qh_red and s_red, each recomputed and named
+    by its parity event."""
+    flips = [(tw.SA_QH, 0), (tw.SA_S + 1, 36), (tw.SA_QHRED + 9, 17), (tw.SA_SRED + 7, 35)]
+    await run_flips(dut, 48, flips)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_header_flips_new_job(dut):
+    """A flip in each header word of the first PRB of a new job, whose parity event must name
+    the new job's tag and PRB while the previous entry's header is still held."""
+    bench = BufferBench(dut, seed=49, watermark=0xFFFF)
+    await bench.start()
+    rng = random.Random(49)
+    bench.expected_parity = []
+    first = Job(layers=2, mods=(1, 2), m=4, c=40, tag=119, seq=0, prb_count=1)
+    add_prb(bench, rng, first, 0, 2, 0, 0, first_prb=True, last_prb=True)
+    bench.entries[-1].flip = None
+    index = 1
+    for word in range(HDR_WORDS):
+        job = Job(layers=2, mods=(1, 2), m=4, c=40, tag=120 + word, seq=word + 1, prb_count=2)
+        for prb in range(2):
+            number = 20 * word + 3 + prb
+            hit = prb == 0
+            add_prb(bench, rng, job, number, 2, index % 2, index % 8, first_prb=prb == 0,
+                    last_prb=prb == 1, hits=[{word}] if hit else ())
+            bench.entries[-1].flip = (word, 5, False) if hit else None
+            if hit:
+                bench.expected_parity.append((job.tag, number))
+            index += 1
+    for token in bench.expected_tokens:
+        token["flags"]["tightened"] = 0
+    await bench.run(limit=40000)
+    assert len(bench.flipped) == HDR_WORDS, f"{len(bench.flipped)} of {HDR_WORDS} flips applied"
+    requested = [request["prb"] for request in bench.recomputes]
+    assert requested == [number for _, number in bench.expected_parity], \
+        f"recompute requests for PRBs {requested}"
+    dut._log.info("header flips at %d job starts, each event named the new job's PRB", HDR_WORDS)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_header_untrusted(dut):
     """A header word that fails in the RAM and in the copy erases its PRB without a recompute."""
     flips = [(0, 7), (2, 20), (3, 35), (0, 36)]
@@ -213,6 +259,7 @@ async def test_header_untrusted_ended(dut):
     bench.ended = 1 << dead.seq
     add_dead_prb(bench, rng, dead, 0, 3, first_prb=True)
     bench.entries[-1].flip = (2, 11, True)
+    bench.expected_parity = [(dead.tag, 0)]
     add_prb(bench, rng, live, 0, 3, 0, 1, first_prb=True)
     add_prb(bench, rng, live, 1, 3, 1, 2, last_prb=True)
     for token in bench.expected_tokens:

@@ -25,12 +25,15 @@ RECOMPUTE_CAPPED_BIT = 159
 class Entry:
     """One state entry with the parity hits to inject, one set of word offsets per load."""
 
-    def __init__(self, words, hits=(), seq=0, hold=0, first_re=0):
+    def __init__(self, words, hits=(), seq=0, hold=0, first_re=0, tag=0, prb=0):
         self.words = words
         self.hits = [set(hit) for hit in hits]
         self.attempt = 0
         self.complete = True
         self.seq = seq
+        self.tag = tag
+        self.prb = prb
+        self.reported = None
         self.hold = hold
         self.first_re = first_re
         self.release_at = None
@@ -57,6 +60,7 @@ class Bench:
         self.starts = []
         self.y0_cycles = []
         self.events = []
+        self.expected_parity = []
         self.recomputes = []
         self.lenient = set()
         self.no_state_tokens = set()
@@ -72,7 +76,8 @@ class Bench:
         dut = self.dut
         Clock(dut.clk, 2, unit="ns").start()
         for name in ("re_valid", "re_data", "state_avail", "state_rvalid", "state_rdata",
-                     "state_perr", "state_repaired", "chan_free_ready", "recompute_ready",
+                     "state_perr", "state_repaired", "state_rtag", "state_rprb",
+                     "chan_free_ready", "recompute_ready",
                      "llr_bank_free", "stage_free", "tok_ready", "y0_ready", "ended", "abort"):
             getattr(dut, name).value = 0
         dut.cfg.value = tw.pack(CFG, self.cfg)
@@ -250,6 +255,18 @@ class Bench:
             await RisingEdge(dut.clk)
         assert int(dut.busy.value) == 0, "front end still busy"
         self.dut._log.info("%d tokens and y0 words match", tok_index)
+        self.check_parity_events()
+
+    def check_parity_events(self):
+        """Each parity event names the job tag and PRB of the entry whose word the bench hit."""
+        if self.expected_parity is None:
+            return
+        seen = [(info >> 9, info & 0x1FF) for _, hits, info in self.events
+                if hits >> EV_PARITY_STATE & 1]
+        assert seen == self.expected_parity, \
+            f"parity events name (tag, PRB) {seen}, expected {self.expected_parity}"
+        if seen:
+            self.dut._log.info("%d parity events name the PRB hit: %s", len(seen), seen)
 
     def sample_state(self, cycle):
         """Model of the state buffer: the read port, pops, invalidation and recompute requests."""
@@ -264,13 +281,17 @@ class Bench:
         invalidate = int(dut.state_invalidate.value)
         self.read_word = None
         if returned is not None and head is None:
-            self.read_word = (0, 0, 0)
+            self.read_word = (0, 0, 0, 0, 0)
         elif returned is not None:
             hit = head.attempt < len(head.hits) and returned in head.hits[head.attempt]
+            # One event per load attempt, for its first word read with an error
+            if hit and head.reported != head.attempt:
+                head.reported = head.attempt
+                self.expected_parity.append((head.tag, head.prb))
             word = head.words.get(returned, 0)
             # A header word read with an error comes back from the buffer's intact copy
             repaired = int(hit and returned < tw.SA_HDR + tw.HDR_WORDS_USED)
-            self.read_word = (word, int(hit), repaired)
+            self.read_word = (word, int(hit), repaired, head.tag, head.prb)
         if invalidate:
             head.complete = False
         if pop:
@@ -299,6 +320,8 @@ class Bench:
         dut.state_rdata.value = self.read_word[0] if self.read_word else 0
         dut.state_perr.value = self.read_word[1] if self.read_word else 0
         dut.state_repaired.value = self.read_word[2] if self.read_word else 0
+        dut.state_rtag.value = self.read_word[3] if self.read_word else 0
+        dut.state_rprb.value = self.read_word[4] if self.read_word else 0
 
     def check_load(self, consumer, words, erase, bank, tag):
         queue = self.expected_loads.setdefault(consumer, [])
@@ -357,7 +380,8 @@ def add_prb(bench, rng, job, prb, count, bank, chan_entry, first_prb=False, last
              "capped": int(state.prb_capped), "recomputed": 0}
     words = tw.state_words(state, job, prb=prb, chan_entry=chan_entry, flags=flags)
     entries = bench.after_abort if after_abort else bench.entries
-    entries.append(Entry(words, hits, seq=job.seq, hold=hold, first_re=len(bench.res)))
+    entries.append(Entry(words, hits, seq=job.seq, hold=hold, first_re=len(bench.res),
+                         tag=job.tag, prb=prb))
 
     # Draw again until the recompute cap changes the reduction
     if heavy is not None:
@@ -542,7 +566,8 @@ def add_dead_prb(bench, rng, job, prb, count, first_prb=False, cut=False, with_e
         H = stimulus.rayleigh_channel(generator, job.layers)
         case = stimulus.transmit(generator, H, job, 20.0, 1)
         state = bt.prepare(case.H_q, case.nvar_q, job)
-        bench.entries.append(Entry(tw.state_words(state, job, prb=prb, chan_entry=7)))
+        bench.entries.append(Entry(tw.state_words(state, job, prb=prb, chan_entry=7),
+                                   tag=job.tag, prb=prb))
     for re_idx in range(count):
         first = re_idx == 0
         last = re_idx == count - 1 and not cut

@@ -15,6 +15,24 @@ HDR_WORDS = 5
 WORD_BITS = 37
 SADDR_BITS = 9
 
+# Identity fields of the header as (word, lowest bit, width): channel entry and PRB in word 1,
+# job tag and sequence number in word 4
+CHAN_ENTRY_BITS = (1, 24, 3)
+PRB_BITS = (1, 27, 9)
+TAG_BITS = (4, 3, 8)
+SEQ_BITS = (4, 11, 4)
+
+
+def identity_mask(address):
+    return sum(((1 << width) - 1) << low
+               for word, low, width in (CHAN_ENTRY_BITS, PRB_BITS, TAG_BITS, SEQ_BITS)
+               if word == address)
+
+
+def field(words, place):
+    word, low, width = place
+    return (words[word] >> low) & ((1 << width) - 1)
+
 IDLE = {
     "wr_valid": 0, "wr_addr": 0, "wr_data": 0, "wr_commit": 0, "wr_redo": 0, "wr_drop": 0,
     "rd_en": 0, "rd_addr": 0, "rd_pop": 0, "rd_invalidate": 0, "inject": 0, "abort": 0,
@@ -305,6 +323,13 @@ def flip_ram(dut, entry, address, bit):
     cell.value = int(cell.value) ^ (1 << bit)
 
 
+def check_head(dut, words, where):
+    """The tag and PRB named with the last word read are those written, whatever the RAM holds."""
+    tag, prb = int(dut.rd_rtag.value), int(dut.rd_rprb.value)
+    assert (tag, prb) == (field(words, TAG_BITS), field(words, PRB_BITS)), \
+        f"{where}: head tag {tag} PRB {prb}, written {field(words, TAG_BITS)} {field(words, PRB_BITS)}"
+
+
 def flip_copy(dut, entry, address, bit):
     copy = dut.u_dut.header_copy
     copy.value = int(copy.value) ^ (1 << ((entry * HDR_WORDS + address) * WORD_BITS + bit))
@@ -346,6 +371,7 @@ async def test_header_copy(dut):
             got = await read_word(dut, address)
             assert got == (words[address], 1, 1), \
                 f"header word {address} bit {bit}: read {got[0]:#x} perr {got[1]} repaired {got[2]}"
+            check_head(dut, words, f"header word {address} bit {bit} flipped")
             flip_ram(dut, head, address, bit)
             await RisingEdge(dut.clk)
             repaired += 1
@@ -361,16 +387,19 @@ async def test_header_copy(dut):
         await RisingEdge(dut.clk)
 
     # A copy that fails its check: the RAM word passes alone, and a double error stays visible
+    # except in the identity bits, which come from the identity copy
     for address in range(HDR_WORDS):
         bit = rng.randrange(WORD_BITS)
         flip_copy(dut, head, address, bit)
         await RisingEdge(dut.clk)
         got = await read_word(dut, address)
         assert got == (words[address], 0, 0), f"header word {address} with a bad copy: {got}"
+        check_head(dut, words, f"header word {address} with a bad copy")
         flip_ram(dut, head, address, 3)
         await RisingEdge(dut.clk)
         got = await read_word(dut, address)
-        assert got == (words[address] ^ (1 << 3), 1, 0), f"header word {address} with both bad: {got}"
+        damage = (1 << 3) & ~identity_mask(address)
+        assert got == (words[address] ^ damage, 1, 0), f"header word {address} with both bad: {got}"
         flip_ram(dut, head, address, 3)
         await RisingEdge(dut.clk)
         flip_copy(dut, head, address, bit)
