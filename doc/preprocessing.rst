@@ -397,7 +397,9 @@ separate parity macro is needed.
 The header words (offsets 0 to 4) of every entry are also kept in flops, 37 bits each with
 their own parity, written by the same writes as the RAM. A header word read from the RAM
 with a parity error is replaced by its copy when the copy passes its own check. The copy
-always holds the true parity, so an injected flip reaches the RAM word only.
+always holds the true parity, so an injected flip reaches the RAM word only. A second flop
+copy holds only the identity fields (``job.seq``, ``job.tag``, ``prb`` and
+``chan_entry``), again with a parity bit per word.
 
 Write port
 ~~~~~~~~~~
@@ -445,6 +447,10 @@ Read port
    * - ``repaired``
      - with ``perr``, a header word whose copy passed its check, and ``rdata`` is that
        copy
+   * - ``rtag``, ``rprb``
+     - with ``rvalid``, the job tag and PRB of the entry that the word was read from.
+       They come from the header copy, or from the identity copy when a header copy word
+       fails its check, and never from the RAM.
    * - ``pop``
      - frees the head entry, which may be complete or invalidated
    * - ``invalidate``
@@ -481,7 +487,8 @@ held unless the writer drops the entry.
 The unit testbench (``dv/unit/state_buf``) runs random writes, commits, reads, pops,
 invalidations with ``redo`` rewrites, drops and parity injections against a Python
 model of the entries, with a fast, a busy and a slow reader, and checks ``ready``,
-``avail`` and every word read.
+``avail`` and every word read. Its header test also checks that ``rtag`` and ``rprb`` name
+the entry as written while a header word fails in the RAM or in its copy.
 
 Recompute
 ---------
