@@ -933,14 +933,14 @@ PERF_QR_PRBS`` and ``PERF_LLL_BUSY / PERF_LLL_PRBS``.
 Parity error injection
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A write to ``INJECT`` with bit 0 set arms the channel buffer, bit 1 the RE buffer and bit
-2 the state buffer. An armed buffer inverts the parity of the next word written to it and
-is then disarmed, so the error shows when that word is read. Arming a buffer that is
-already armed has no further effect. This lets you exercise the recovery paths in
-silicon. A state-buffer error is recovered by a recompute of the PRB, and the request
-takes the PRB from a copy of the entry header that the buffer keeps in flops, never from
-a header word read with an error. The log entry of the hit names the job tag and PRB of the
-entry whose word failed, taken from the same copies. When that copy fails its own check too, the PRB is
+A write to ``INJECT`` with bit 0 set arms the channel buffer, bit 1 the RE buffer and bit 2
+the state buffer. An armed buffer inverts the parity of the next word written to it and is
+then disarmed, so the error shows when that word is read. Arming a buffer that is already
+armed has no further effect. This lets you exercise the recovery paths in silicon. A
+state-buffer error is recovered by a recompute of the PRB, and the request takes the PRB
+from a copy of the entry header that the buffer keeps in flops, never from a header word
+read with an error. The log entry of the hit names the job tag and PRB of the entry whose
+word failed, taken from the same copies. When that copy fails its own check too, the PRB is
 erased instead (flag 8 without flag 7). The job and PRB of that erased PRB come from a
 second flop copy of the identity fields, so its REs still leave without an abort.
 

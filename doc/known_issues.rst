@@ -14,7 +14,14 @@ followed by a colon and the reason, as a bullet at the start of a line::
 
     * ``qr_basic.test_rank_deficient``: the pivot floor is not applied yet
 
-There are no failing tests.
+* ``top_capped_erase.test_capped_recompute_erase``: a PRB erased after a capped recompute
+  leaves its first REs without flag 7. The hit is on a word of ``T``, which only tdm_llr
+  loads, so the PRB is erased from tdm_llr on. The front end has sent its first REs
+  before the hit with ``recomputed`` clear, and tdm_llr takes the PRB flags from the token
+  alone when its bank is loaded as erased. These REs leave with flag 8 only and the later
+  ones with flags 7 and 8, where the Interface document (section "Parity error
+  injection") requires both, on every beat of the PRB. tdm_llr must set ``recomputed`` on
+  every RE of a bank that the loader erased after a recompute.
 
 Missed targets and missing features
 -----------------------------------
@@ -47,9 +54,6 @@ Missed targets and missing features
 Weaknesses found by review or probes
 ------------------------------------
 
-* A parity hit on a state header word builds the recompute request from the header word
-  that was read with the error. A real bit flip in the PRB fields of the header would
-  recompute the wrong PRB.
 * The size-reduction condition of the reduced basis holds to 0.55 of the diagonal rather
   than 0.5, because the reciprocals of the diagonal carry rounding errors over the swaps.
   The LLL checker allows for this.

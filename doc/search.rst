@@ -174,13 +174,13 @@ A word read with ``perr`` is not written. The loader raises ``EV_PARITY_STATE``,
 its reads to return, invalidates the entry and sends the header's ``tdm_prb_info_t`` with
 ``recompute = 1`` on ``recompute_o``. The event names the job tag and PRB that the buffer
 returns with the failing word (``rtag`` and ``rprb``). The loader's header register cannot
-be used for it, because it still holds the previous entry while the header words of the
-next one arrive. The event is raised for the first failing word of each pass over the
-entry, so a second hit on a recomputed entry raises a second event. When the entry is available again it reads the header
-again and resumes with the consumer that failed. Consumers loaded before the hit keep
-their banks, because a recompute gives the same words unless the recompute cap ended its
-reduction. A second hit on the same entry erases the PRB from the failing consumer on.
-That consumer and every later one get banks loaded as erased, so the PRB's tokens leave
+be used for it, because it still holds the previous entry while the header words of the next
+one arrive. The event is raised for the first failing word of each pass over the entry, so a
+second hit on a recomputed entry raises a second event. When the entry is available again it
+reads the header again and resumes with the consumer that failed. Consumers loaded before
+the hit keep their banks, because a recompute gives the same words unless the recompute cap
+ended its reduction. A second hit on the same entry erases the PRB from the failing consumer
+on. That consumer and every later one get banks loaded as erased, so the PRB's tokens leave
 erased even when the front end has already computed them. If the job has ended while the
 loader waits for the recompute, the entry is popped.
 
@@ -211,12 +211,11 @@ from the consumer being loaded on. An entry whose job has ended is popped instea
 The erased context must still name the PRB whose tokens wait for it, and the channel entry
 that it releases must be its own. The buffer therefore keeps a second flop copy of the
 identity fields only (``job.seq``, ``job.tag``, ``prb`` and ``chan_entry``, in header words
-4 and 1),
-with its own parity bit per word. When a header word fails in the RAM and in the full
-copy and this identity copy passes, the word is returned from the RAM with its identity
-bits replaced from the identity copy, and ``repaired`` stays low. Any two errors in the
-same header word are then survived without an abort. Only a third error, in the identity
-copy of that word, can leave the PRB's tokens waiting for an abort.
+4 and 1), with its own parity bit per word. When a header word fails in the RAM and in the
+full copy and this identity copy passes, the word is returned from the RAM with its identity
+bits replaced from the identity copy, and ``repaired`` stays low. Any two errors in the same
+header word are then survived without an abort. Only a third error, in the identity copy of
+that word, can leave the PRB's tokens waiting for an abort.
 
 Backlog watermark
 ~~~~~~~~~~~~~~~~~
@@ -565,16 +564,18 @@ the real and the imaginary part. Every bank load is checked against its tag.
 The ``search_fe_header`` test runs the front end on the real ``tdm_state_buf``. It flips
 each of the 37 bits of each of the 5 header words in the RAM, one PRB per flip, and checks
 that every recompute request equals the stored ``tdm_prb_info_t`` of the PRB that was hit
-and that every token, ``y0`` word and bank load of every PRB matches the model. Four
-further PRBs fail in the RAM and in the copy of words 0, 2 and 3, and must leave erased
-with no request. Six more PRBs fail in both places in an identity bit of word 1 (channel
-entry, PRB number) or word 4 (job sequence number), and must leave erased, release their
-own channel entry and let the next PRB pass without an abort. An entry of an ended job
-whose header fails in both places must be popped with no request and no context. Four PRBs
-fail in a word of ``Qh``, ``s``, ``Qh_red`` or ``s_red`` and must be recomputed. Every flip
-must raise exactly one ``EV_PARITY_STATE`` event, which must name the job tag and the PRB
-that the testbench flipped. The front end tests with the model of the buffer check the same
-for every hit they inject, header and data words alike.
+and that every token, ``y0`` word and bank load of every PRB matches the model. Four further
+PRBs fail in the RAM and in the copy of words 0, 2 and 3, and must leave erased with no
+request. Six more PRBs fail in both places in an identity bit of word 1 (channel entry, PRB
+number) or word 4 (job sequence number), and must leave erased, release their own channel
+entry and let the next PRB pass without an abort. An entry of an ended job whose header
+fails in both places must be popped with no request and no context. Four PRBs fail in a word
+of ``Qh``, ``s``, ``Qh_red`` or ``s_red`` and must be recomputed. Every flip must raise
+exactly one ``EV_PARITY_STATE`` event, which must name the job tag and the PRB that the
+testbench flipped. The front end tests with the model of the buffer check the same for every
+hit they inject, header and data words alike. The first PRB of each of five jobs fails in a
+different header word, so that every event must name the new job while the loader still
+holds the previous entry's header.
 
 ``dv/unit/stages`` runs the stage pipeline against the model's search, including erased
 REs that wait for late banks and an abort with REs in the stages. The saturation test loads
