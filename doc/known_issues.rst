@@ -19,13 +19,14 @@ followed by a colon and the reason, as a bullet at the start of a line::
   The flush drops the entry after the reduction has finished, so the recompute, the replay
   at the cap of 16 and the rewrite of the entry all come on top. A hit while the PRB is
   still in the engine adds at most 1,809 cycles (``recompute``).
-* ``top_replay_delay``: the error log entry of the state parity hit names PRB 101 of the
-  previous job instead of PRB 100 of the hit job. The hit is on header word 0, and the
-  front end takes the logged PRB and tag from its header register, which still holds the
-  header read before. The REs and the record of the job match the model.
-* ``top_capped_erase``: in the first run, PRB 0 leaves without the recomputed flag, so the
-  error armed 100 cycles before the commit of PRB 0 in the clean run did not land in PRB
-  0's entry. The cause has not been found.
+* ``top_capped_erase.test_capped_recompute_erase``: a PRB erased after a capped recompute
+  leaves its first REs without flag 7. The hit is on a word of ``T``, which only tdm_llr
+  loads, so the PRB is erased from tdm_llr on. The front end has sent its first REs
+  before the hit with ``recomputed`` clear, and tdm_llr takes the PRB flags from the token
+  alone when its bank is loaded as erased. These REs leave with flag 8 only and the later
+  ones with flags 7 and 8, where the Interface document (section "Parity error
+  injection") requires both, on every beat of the PRB. tdm_llr must set ``recomputed`` on
+  every RE of a bank that the loader erased after a recompute.
 
 Missed targets and missing features
 -----------------------------------
