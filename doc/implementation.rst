@@ -93,8 +93,9 @@ and no case analysis.
 Results
 -------
 
-The figures below were measured by ``make synth`` on ``tdm_top`` at commit ``effd637``. Synthesis took
-32 minutes on a shared machine and peaked at 9.6 GB.
+The figures below were measured by ``make synth`` on ``tdm_top`` at commit ``a386e0f``, after every
+unit was pipelined for the clock. Synthesis took 43 minutes (2,116 s of processor time on 4 threads) on a
+shared machine and peaked at 9.3 GB.
 
 .. list-table::
    :header-rows: 1
@@ -106,66 +107,67 @@ The figures below were measured by ``make synth`` on ``tdm_top`` at commit ``eff
      - Worst setup slack (ps)
      - Levels on the worst path
    * - ``tdm_ctl``
-     - 20,748
-     - 2,958.8
-     - -3.0
-     - 10
-   * - ``tdm_ingest``
-     - 29,373
-     - 8,381.1
-     - -27.6
-     - 22
-   * - ``tdm_qr``
-     - 220,447
-     - 31,658.7
-     - -422.4
-     - 35
-   * - ``tdm_lll``
-     - 291,944
-     - 40,469.5
-     - -298.7
-     - 32
-   * - ``tdm_state_buf``
-     - 254
-     - 3,391.3
-     - 502.6
-     - 17
-   * - ``tdm_search``
-     - 1,864,265
-     - 472,155.5
-     - -318.1
+     - 22,019
+     - 3,116.4
+     - -22.8
      - 28
-   * - ``tdm_llr``
-     - 369,808
-     - 51,484.5
-     - -327.9
-     - 32
-   * - ``tdm_out``
-     - 7,174
-     - 1,122.1
-     - 6.2
+   * - ``tdm_ingest``
+     - 29,471
+     - 8,442.9
+     - 24.0
      - 24
+   * - ``tdm_qr``
+     - 249,127
+     - 36,238.5
+     - -261.7
+     - 29
+   * - ``tdm_lll``
+     - 330,341
+     - 45,309.4
+     - -307.9
+     - 22
+   * - ``tdm_state_buf``
+     - 4,159
+     - 4,001.4
+     - 256.9
+     - 22
+   * - ``tdm_search``
+     - 1,921,303
+     - 387,359.4
+     - -236.3
+     - 29
+   * - ``tdm_llr``
+     - 488,405
+     - 70,413.3
+     - -200.3
+     - 31
+   * - ``tdm_out``
+     - 7,107
+     - 1,114.4
+     - 81.5
+     - 18
    * - ``tdm_top``
-     - 2,804,060
-     - 611,627.6
-     - -422.4
-     - 35
+     - 3,051,993
+     - 556,002.5
+     - -307.9
+     - 22
 
-The whole design has 555,536 registers and a total negative slack of -2,622,074 ps. The area includes 140
-macros with 203,289 um2: 127 ``fakeram7_64x256`` and 9 ``fakeram7_256x32`` in ``tdm_search``, one
+The whole design has 656,292 registers and a total negative slack of -674,521 ps, against 555,536 and
+-2,622,074 ps before the pipelining (``make synth`` at commit ``effd637``). The area includes 75 macros
+with 104,657 um2: 62 ``fakeram7_64x256`` and 9 ``fakeram7_256x32`` in ``tdm_search``, one
 ``fakeram7_256x256`` and two ``fakeram_256x64`` in ``tdm_ingest``, and one ``fakeram7_2048x39`` in
-``tdm_state_buf``. By the layout estimate of synthesis the clock is missed by 28.6 ps, in the rotation of
-the search front end (see below). The synthesis lint found no latch, no combinational loop and no undriven
-or multiply driven net, and the netlist holds no latch cell. 8,660 nets are over the slew limit before
-buffering.
+``tdm_state_buf``. The context queues of the stages, which dropped from 8 macros to between 2 and 6 per
+stage, account for the 65 macros saved. By the layout estimate of synthesis the clock is met with 2.3 ps to
+spare. The synthesis lint found no latch, no combinational loop and no undriven or multiply driven net, and
+the netlist holds no latch cell.
 
-The clock of 600 MHz is missed. The worst paths are listed in the next section, and each is to be fixed in
-the RTL of its unit.
+The first synthesis run after the pipelining, on the unit branches before their last changes were
+merged, gave 3,059,777 cells, 573,543 um2, a worst setup slack of -280.4 ps (in ``tdm_search``) and 2.1 ps
+to spare by the layout estimate. The figures of two runs differ by a few tens of picoseconds even where
+the RTL did not change, because synthesis sizes cells against its own estimate.
 
-An earlier run of ``make synth``, at commit ``9ec09e1``, gave 2,787,601 cells, 610,961.8 um2, a worst setup
-slack of -459.2 ps (in ``tdm_search``) and a miss of 46.6 ps by the layout estimate. The figures of two runs
-differ by a few tens of picoseconds even where the RTL did not change, because synthesis sizes cells
-against its own estimate.
+The clock is met by the layout estimate in both runs and missed by static timing before layout in both.
+The known-issues list records the miss with these figures.
 
 Reading the figures
 ~~~~~~~~~~~~~~~~~~~
@@ -175,7 +177,9 @@ loads estimated from fan-out, before any repair. High fan-out nets are not yet b
 pessimistic where such a net lies on the path. Synthesis also times the design by its own estimate of the
 layout (wires, clock tree and port buffers), which ``syn/report.py`` prints beside the total. Synthesis
 sizes cells only until that estimate meets the clock and trades the rest for area, so a slack close to zero
-there is expected. Hold is not timed before the layout.
+there is expected, and static timing of the same netlist stays negative on every path that the estimate
+has buffered.
+Hold is not timed before the layout.
 
 Size of the search
 ~~~~~~~~~~~~~~~~~~
@@ -359,147 +363,76 @@ queues (8) has not been swept.
 Failing paths
 -------------
 
-The 2,000 worst endpoints reach down to about -170 ps, and many more endpoints fail by less. The table
-groups them by start and end register, the worst group first within each unit. The paths are fixed in the
-RTL by their units, and the clock is never relaxed for them.
+Every multiply of 16x16 or wider now takes both operands from registers and ends in a register, and the
+wider products are split into partial products and their sum. All 2,000 worst endpoints of the run above
+still fail static timing, from -307.9 ps down to -87.6 ps. The table groups them by start and end register,
+worst first. The last column gives the slack of the unit's worst path if each cell that drives 12 or more
+loads took 60 ps, a typical delay once the net is buffered. Where that figure is positive, the path fails
+only because of an unbuffered high fan-out net, which the layout buffers.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 22 22 12 32
+   :widths: 12 22 22 10 24 10
 
    * - Unit
      - From
      - To
      - Slack (ps)
-     - What the path does
+     - Cause
+     - Buffered (ps)
+   * - ``tdm_lll``
+     - ``u_core.u_sr.row_ti_im``
+     - ``u_core.u_sr.ip_ii``, ``ip_ri``
+     - -307.9
+     - The ``T^-1`` row register drives 34 loads and its inverter 63, which take 521 ps of the path,
+       ahead of the partial products of the size reduction (17 endpoints).
+     - 286.1
+   * - ``tdm_qr``
+     - ``u_column.unit_update``
+     - ``u_column.update_part``
+     - -261.7
+     - Two nets of 34 and 28 loads take 581 ps ahead of the partial products of the update (221
+       endpoints).
+     - 199.3
+   * - ``tdm_qr``
+     - ``u_column.column``, ``u_column.unit_dot``
+     - ``u_column.dot_part``
+     - -239.5
+     - The same kind of operand fan-out into the partial products of the dot products (256 endpoints).
+     - not timed
    * - ``tdm_search``
-     - ``u_fe.issue_group``, ``u_fe.issue_bank``
-     - ``u_fe.u_rotate.prod_1``
-     - -318.1
-     - The coefficient is selected from the banks by bank and row group and multiplied in the same cycle (554 endpoints, 28 levels). Register the selected coefficient.
-   * - ``tdm_search``
-     - ``u_pipe`` stage buffer ``out_data`` (path metric)
-     - ``u_count.lhs``, ``u_count.rhs``
-     - -281.8
-     - The threshold test multiplies the path metric straight from the stage's input buffer, whose bits have a high fan-out. Register the operands inside ``tdm_search_count``.
-   * - ``tdm_search``
-     - ``u_expand.symbol``, ``u_expand.diag_1``
-     - ``u_expand.rx``
-     - -276.8
-     - Diagonal times child symbol in one stage.
-   * - ``tdm_search``
-     - ``u_centre.sym_q``, ``u_centre.row_q``
-     - ``u_centre.tree``
-     - -259.0
-     - First level of the interference tree, a product and a sum in one cycle.
+     - ``u_expand.diag_1``
+     - ``u_expand.rx_high``, ``rx_low``
+     - -236.3
+     - The diagonal operand drives 59, 22 and 51 loads ahead of the partial products of the diagonal
+       times the child symbol (166 endpoints, all 16 stages).
+     - 61.9
    * - ``tdm_search``
      - ``u_centre.rcp``
-     - ``u_centre.product``, ``u_centre.shifted``
-     - -229.4
-     - The product with the reciprocal mantissa, and the barrel shift whose amount (19 plus the exponent, clamped both ways) is computed in the same cycle. The shift was the worst path of the earlier run (-348.1 ps).
-   * - ``tdm_search``
-     - ``u_expand.residual``
-     - ``u_expand.square``
-     - -177.1
-     - Square of the residual.
-   * - ``tdm_search``
-     - ``u_fe.u_rotate.sum_3``, ``cprod_2``
-     - ``u_fe.u_rotate.sum_4``, ``sum_3``
-     - -28.6 (estimate)
-     - The only paths that miss by the layout estimate: full-width adds of the rotation tree.
-   * - ``tdm_qr``
-     - ``unit``
-     - ``u_column.dot_product``
-     - -422.4
-     - An 18x18 product whose ``unit`` operand reaches 70 loads through one inverter (267 endpoints, 35 levels). Copy the operand register per group of multipliers, or split the product over two stages.
-   * - ``tdm_qr``
-     - ``u_column.r_reg``
-     - ``u_column.update_product``
-     - -263.5
-     - Update product of the Gram-Schmidt step (175 endpoints).
-   * - ``tdm_qr``
-     - ``u_column.column``
-     - ``u_column.dot_product``
-     - -243.5
-     - The dot products again, from the column operand.
-   * - ``tdm_qr``
-     - ``u_noise.index``
-     - ``u_noise.sig_scaled``
-     - -191.0
-     - An operand selected by index and multiplied in the same cycle.
-   * - ``tdm_qr``
-     - ``u_load.factor``
-     - ``u_load.scale_product``
-     - -171.6
-     - Column scaling product.
-   * - ``tdm_lll``
-     - ``u_core.sr_shift``
-     - ``u_core.state``
-     - -298.7
-     - The size-reduction coefficient is shifted by a variable amount, rounded and saturated, and the result decides the next state, all in one cycle (32 levels). Register the coefficient before the state decision.
-   * - ``tdm_lll``
-     - ``u_core.row_ti_re``, ``row_ti_im``
-     - ``u_core.ip_rr``, ``ip_ri``, ``ip_ir``, ``ip_ii``
-     - -275.3
-     - Products of the ``T^-1`` update.
-   * - ``tdm_lll``
-     - ``u_core.col_t_re``, ``col_t_im``
-     - ``u_core.tp_rr``, ``tp_ri``, ``tp_ir``, ``tp_ii``
-     - -264.0
-     - Products of the ``T`` update.
-   * - ``tdm_lll``
-     - ``u_core.gc``, ``ga_re``, ``rot_y_re``
-     - ``u_core.rp``
-     - -254.4
-     - Givens rotation products with an operand select in front (about 230 endpoints).
-   * - ``tdm_lll``
-     - ``u_core.col_idx``
-     - ``u_core.t_re``, ``t_im``, ``ti_re``, ``ti_im``, ``w_re``, ``ms_re``
-     - -245.8
-     - A column read by index, a subtraction and the write back by the same index in one cycle (about 340 endpoints).
-   * - ``tdm_lll``
-     - ``u_core.rot_mant``
-     - ``u_core.pn``, ``pa_re``, ``pa_im``
-     - -233.1
-     - Rotation coefficient products.
-   * - ``tdm_lll``
-     - ``u_core.mu_im``
-     - ``u_core.mp_ii``, ``mp_ir``
-     - -224.1
-     - Size-reduction products.
-   * - ``tdm_lll``
-     - ``u_core.u_rsqrt`` step ``norm``
-     - ``u_core.u_rsqrt`` step ``weighted``
-     - -177.7
-     - One step of the reciprocal square root. The primitive is shared with ``tdm_qr``.
+     - ``u_centre.centre_low``, ``centre_high``
+     - -206.4
+     - The reciprocal mantissa drives the partial products of the centre (48 endpoints).
+     - not timed
    * - ``tdm_llr``
-     - ``issue_phase``
-     - ``u_metric.tv_1``
-     - -327.9
-     - The symbols are selected by phase, multiplied by ``T`` from the bank, and the two products are summed, all in one cycle (98 endpoints, 32 levels).
-   * - ``tdm_llr``
-     - ``u_metric.e_6``
-     - ``u_metric.sq_7``
-     - -205.1
-     - Square of the metric error.
-   * - ``tdm_llr``
-     - ``u_soft.held_phase``, ``u_soft.diff_1``
-     - ``u_soft.diff_1``, ``u_soft.low_2``
-     - -192.4
-     - The counter-hypothesis metric is selected by phase and subtracted, and the next stage forms partial products of the distance and the gain mantissa.
-   * - ``tdm_ingest``
-     - ``u_jobs.read_ptr``
-     - ``u_re_frame.job_active``
-     - -27.6
-     - The head of the started-job list is read by pointer and decides the framing state of the RE stream in the same cycle (22 levels).
+     - ``u_soft.mant_1``
+     - ``u_soft.quarter_2``
+     - -200.3
+     - The quarter products of the gain mantissa and the distance. The path holds 31 levels of which two
+       nets of 17 and 12 loads take 217 ps. It misses by about 100 ps even with those nets buffered, so
+       this path does not fail by fan-out alone (79 endpoints).
+     - -103.2
    * - ``tdm_ctl``
-     - ``u_ring.write_ptr``
-     - ``u_ring.slot_record``
-     - -3.0
-     - Write select of the status ring from its pointer (10 levels).
+     - ``u_log.held_hit``
+     - ``u_log.entry``
+     - -22.8
+     - The write select of the error log entries, with nets of 13, 22 and 36 loads (28 levels).
+     - 198.8
 
-``tdm_out`` and ``tdm_state_buf`` meet the clock in this run. ``tdm_out`` missed it by 69.5 ps in the
-earlier run, on the byte and keep masks of the last beat (from ``u_input.out_data`` to ``cur_last_keep``).
+"Not timed" means that the group is not the unit's worst path, so the report holds no detail of it. Its
+start and end registers are of the same kind as the worst path of its unit. ``tdm_ingest``, ``tdm_out``
+and ``tdm_state_buf`` meet the clock. ``tdm_ingest`` and ``tdm_ctl`` traded places against the first run
+(-67.7 ps and +17.0 ps there), which shows how far the sizing of synthesis moves a path that is close to
+the clock.
 
 Layout
 ------
