@@ -14,7 +14,9 @@ followed by a colon and the reason, as a bullet at the start of a line::
 
     * ``qr_basic.test_rank_deficient``: the pivot floor is not applied yet
 
-There are no failing tests.
+* ``recompute_heavy.test_heavy_replay_writing``: a parity hit on the second-last PRB while the
+  entry of a heavy last PRB is written adds 2,257 cycles, above the specification's limit of
+  2,000 cycles for recovery after a parity hit (design review CR-08).
 
 Missed targets and missing features
 -----------------------------------
