@@ -102,6 +102,33 @@ def run(command, cwd, log, timeout):
             return None
 
 
+def run_tests(tests, tree, log, timeout, jobs=1):
+    """Run tests in a copy and return the passed and failed counts, or None without a summary."""
+    command = ["python3", "dv/run_tests.py", "--sim", "tools/sim.sh", "--jobs", str(jobs),
+               "--build", "build/test", "--tests", ",".join(tests)]
+    code = run(command, tree, log, timeout)
+    if code is None:
+        return None
+    counts = [SUMMARY.match(line) for line in log.read_text().splitlines()]
+    counts = [match for match in counts if match]
+    return (int(counts[-1].group(1)), int(counts[-1].group(2))) if counts else None
+
+
+def baseline(rows, build, timeout, jobs):
+    """Run every test of the rows on an unchanged copy, because a test that fails there kills nothing."""
+    tests = sorted({test for row in rows for test in row["test"].split(",")})
+    tree = build / "baseline"
+    copy_tree(tree)
+    log = build / "baseline.log"
+    log.write_text("")
+    counts = run_tests(tests, tree, log, timeout, jobs)
+    if counts is None:
+        return f"no result, see {log.relative_to(ROOT)}"
+    if counts[1] > 0:
+        return f"{counts[1]} failed on the unchanged design, see {log.relative_to(ROOT)}"
+    return None
+
+
 def run_row(row, build, timeout):
     tree = build / row["id"]
     copy_tree(tree)
@@ -120,16 +147,10 @@ def run_row(row, build, timeout):
     # Run the catching tests, a failure kills the mutant
     tests = row["test"].split(",")
     for test in tests:
-        command = ["python3", "dv/run_tests.py", "--sim", "tools/sim.sh", "--jobs", "1",
-                   "--build", "build/test", "--tests", test]
-        code = run(command, tree, log, timeout)
-        if code is None:
-            return row, "time-out", log
-        summary = [SUMMARY.match(line) for line in log.read_text().splitlines()]
-        counts = [match for match in summary if match]
-        if not counts:
-            return row, "no result", log
-        if int(counts[-1].group(2)) > 0:
+        counts = run_tests([test], tree, log, timeout)
+        if counts is None:
+            return row, "no result or time-out", log
+        if counts[1] > 0:
             # A test stopped by the runner's wall-clock limit kills nothing
             if "timed out after" in log.read_text():
                 return row, "time-out", log
@@ -161,7 +182,14 @@ def main():
     print(f"mutants: {len(rows)} rows of units {' '.join(sorted(units)) or 'none'}, "
           f"{len(skipped)} rows of other units left out")
 
-    bad = 0
+    # Check that every test of the rows passes without a fault
+    failure = baseline(rows, build, arguments.timeout, arguments.jobs) if rows else None
+    if failure:
+        print(f"mutants: baseline tests: {failure}")
+        return 1
+    print("mutants: baseline tests pass on the unchanged design", flush=True)
+
+    tally = {"killed": 0, "proved": 0, "waived": 0, "not": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         futures = [pool.submit(run_row, row, build, arguments.timeout) for row in rows]
         for future in concurrent.futures.as_completed(futures):
@@ -172,15 +200,18 @@ def main():
             waived = row["id"] in waivers
             line = f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: {result}"
             if result == "survived" and waived:
+                tally["waived"] += 1
                 line += f" (waived: {waivers[row['id']]})"
-            elif not result.startswith(("killed", "proved")):
-                bad += 1
+            elif result.startswith(("killed", "proved")):
+                tally[result.split()[0]] += 1
+            else:
+                tally["not"] += 1
                 line += f", see {log.relative_to(ROOT)}"
             print(line, flush=True)
 
-    killed = len(rows) - bad
-    print(f"mutants: {killed} killed, proved or waived, {bad} not")
-    return 1 if bad else 0
+    print(f"mutants: {tally['killed']} killed, {tally['proved']} proved equivalent, {tally['waived']} waived, "
+          f"{tally['not']} not")
+    return 1 if tally["not"] else 0
 
 
 if __name__ == "__main__":
