@@ -23,8 +23,7 @@ Targets
      - Runs every registered test in parallel with assertions on and prints a summary line.
    * - ``make mutants``
      - Applies every row of the mutant table (``dv/mutants/mutants.tsv``, deliberate test bugs) to a
-       copy of the tree and runs the row's tests. A row passes when a test fails on it, when its
-       equivalence proof in ``dv/mutants/proofs/`` passes, or when it is one of the two waived rows.
+       copy of the tree and runs the row's tests (see "Mutant table" below).
    * - ``make mutants-draw``
      - Draws further rows into the mutant table. Rows are only ever added.
    * - ``make formal``
@@ -74,7 +73,13 @@ These variables change a run:
      - Meaning
    * - ``JOBS``
      - the core count
-     - parallel lint, elab and test jobs
+     - parallel lint, elab, test and mutant jobs
+   * - ``COUNT``
+     - ``30``
+     - rows that ``make mutants-draw`` adds
+   * - ``MUTANT_CONTROL``
+     - half of ``COUNT``
+     - control rows among the rows that ``make mutants-draw`` adds
    * - ``TESTS``
      - ``*``
      - comma-separated name patterns of the tests to run, for example ``make test TESTS='qr_*'``
@@ -181,3 +186,82 @@ as a failure.
 A test that is known to fail is listed in ``doc/known_issues.rst`` under "Failing tests". It still runs,
 and it is reported as an expected failure that does not fail ``make test``. A listed test that passes is
 reported, so that its entry can be removed.
+
+Mutant table
+------------
+
+The mutant table holds 30 one-line faults of the RTL, half in control logic and half in the data
+path, drawn with ``shuf`` across the units. Each row gives the file and line, the old and the new
+text, the tests that must catch it and the operator that made it. The table is committed before
+it is run.
+
+``make mutants`` first runs every test named in the table on an unchanged copy of the tree and
+stops if one of them fails, because a test that already fails can kill nothing. A test listed as
+failing in the known issues is not counted there, so it cannot kill a row either. Each row is then
+applied to its own copy in ``build/mutants/<row>``, the copy is linted for errors, and the row's
+tests run one after another. The row is killed when one of them fails, and a testbench cycle
+watchdog or a bound checker counts as a failure. A copy that does not build, a run without a
+result and a wall-clock time-out fail the row instead. A row that survives passes only when its
+equivalence proof in ``dv/mutants/proofs/`` passes or when it is listed in
+``dv/mutants/waivers.tsv``, which may hold at most two rows, each with its reason. Use
+``JOBS=2`` on a shared machine, because each job simulates on its own.
+
+A row leaves the table only if it does not build or its line is gone. It then moves to
+``dv/mutants/retired.tsv`` with its reason. A row whose old text has moved to another line or
+file is kept and given the new place. New rows are drawn with ``make mutants-draw``, numbered after
+the largest row ever drawn, retired rows included. To replace retired rows of one class, set
+``MUTANT_CONTROL`` to the number of control rows, for example
+``MUTANT_CONTROL=1 make mutants-draw COUNT=6``.
+
+Current result
+~~~~~~~~~~~~~~
+
+``make mutants JOBS=2`` at commit 97c8c22 gave this result:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 16 16 16
+
+   * - Rows
+     - Killed
+     - Proved equivalent
+     - Waived
+     - Survived
+     - Retired
+   * - 30
+     - 29
+     - 1
+     - 0
+     - 0
+     - 6
+
+M33 survives its tests and is proved equivalent, because its group offset of 20 differs from the
+original by 40, a multiple of 8, and only 3 bits of the sum select the R column. Both earlier
+waivers are gone. M03 is now caught by the QR unit test ``test_commit_behind_ended_head``, which
+builds the commit report behind an ended list head, and M29 was retired with its line.
+
+The pipelining for timing removed the lines of six rows, which were retired:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Why its line is gone
+   * - M09
+     - A search stage now decides at a token's entry whether it needs its bank, so the exit-side
+       line in ``tdm_search_stage`` no longer exists.
+   * - M18
+     - The QR loader takes its last-word flag from a further register stage.
+   * - M19
+     - The size reduction moved from ``tdm_lll_core`` to ``tdm_lll_sr``, which rounds a split
+       product. The proof of this row was removed with it.
+   * - M28
+     - The size-reduction product left ``tdm_lll_core`` for the split product of ``tdm_lll_sr``.
+   * - M29
+     - A register stage added to ``tdm_llr_soft`` renamed the partial sum and its operand.
+   * - M30
+     - The noise scaling of ``tdm_qr_noise`` is computed from registered part products.
+
+M31 to M36 replaced them, one control row and five data path rows, which keeps the table at 15 rows
+of each class.

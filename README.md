@@ -49,7 +49,7 @@ SoC it sits between the DMRS channel estimator and the LDPC decoder.
 | recovery after a bad descriptor | 26 cycles | 2,000 | `make test` |
 | recovery after a framing error or a buffer parity hit | at most 573 cycles added (state buffer parity) | 2,000 | `make test` |
 | line and branch coverage of the RTL | 98.1 % and 97.9 % | 90 % | `make coverage` |
-| mutants killed, proved equivalent or waived | 30 of 30 (1 proved, 2 waived) | 30, at most 2 waived | `make mutants` |
+| mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved, none waived) | 30, at most 2 waived | `make mutants` |
 | clock at the ASAP7 slow corner | missed: worst setup slack -422.4 ps before layout, -28.6 ps by the layout estimate of synthesis | 1.667 ns | `make synth` |
 
 The accuracy ratio is not resolved, because neither detector made an error at the sweep
