@@ -31,20 +31,20 @@ followed by a colon and the reason, as a bullet at the start of a line::
 Missed targets and missing features
 -----------------------------------
 
-* Clock: 600 MHz is missed at the ASAP7 slow corner. The better of two ``make synth`` runs
-  of the whole design gives a worst setup slack of -422.4 ps before layout (-28.6 ps by the
-  layout estimate of synthesis). The failing paths are the multiplies whose operands are
-  selected in the same cycle in tdm_qr, tdm_lll, the search front end, the stages and
-  tdm_llr, and the variable rounding shift of the LLL size reduction. Every failing path is
-  listed in the implementation document, section "Failing paths". None has been pipelined
-  yet.
-* Layout: ``make pnr``, the equivalence check of a routed netlist, and the gate-level test
-  of the synthesized netlist from an unknown state are not built. At 2.8 million cells the
-  design must be laid out unit by unit or at a reduced size.
-* Accuracy: the ratio against QRM-MLD is not resolved at any of the six sweep points,
-  because neither detector made an error in the 256,000 to 1,536,000 bits per point that
-  ``make accuracy`` runs. About 10^8 bits per point would be needed for 100 errors, which
-  the bit-true model cannot run in reasonable time.
+* Clock: static timing before layout still misses 600 MHz at the ASAP7 slow corner after two
+  ``make synth`` runs of the pipelined design. The worst setup slack is -307.9 ps at commit
+  ``a386e0f`` (-280.4 ps in the first run), in the size-reduction products of tdm_lll. The
+  layout estimate of synthesis meets the clock in both runs (2.3 ps and 2.1 ps to spare). Every
+  worst path of tdm_ctl, tdm_qr, tdm_lll and the search fails only because of unbuffered
+  high fan-out nets ahead of the partial products, and would pass with them buffered. The
+  quarter products of the gain in tdm_llr (``u_soft.mant_1`` to ``u_soft.quarter_2``, -200.3 ps)
+  miss by about 100 ps even with their nets buffered. The implementation document, section
+  "Failing paths", lists every group with its figure and cause.
+* Accuracy: ``make accuracy`` at 48,000 vectors per point (commit ``8999a51``) misses the
+  target at 8x8 64QAM 23 dB, with 103 bit errors of the model against none of floating-point
+  QRM-MLD in 2,304,000 bits. The errors fall in 4 REs of 2 ill-conditioned channel draws and
+  come from the fixed-point arithmetic. At the other five points neither detector erred, so
+  the ratio is not resolved there, and the model document gives the resulting bounds.
 * Recovery after a state-buffer parity hit can exceed 2,000 cycles when the hit comes while
   the entry of a PRB that needs many LLL swaps is being written (``recompute_heavy``, 2,257
   cycles added). At the top level, a hit on a 67-swap PRB adds 1,569 cycles
@@ -61,8 +61,6 @@ Missed targets and missing features
   count inside the clamp functions or for the case items of the package functions, so the
   saturation in every stage is shown by the tests that count it (coverage document,
   section "Saturation").
-* Throughput: the ``make throughput`` figures predate the pipeline changes of tdm_qr and
-  tdm_lll and have not been measured again.
 
 Weaknesses found by review or probes
 ------------------------------------
