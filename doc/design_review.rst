@@ -318,7 +318,7 @@ A name such as ``search_fe.test_recompute_cap_late`` is one case of a test.
        was loaded before the hit, the recomputed entry has the bit set and the first
        entry had it clear
      - ``search_fe.test_recompute_cap_late``, ``search_fe.test_recompute_cap_first``,
-       ``top_scoreboard``, ``top_capped_erase`` (fails, see the known issues)
+       ``top_scoreboard``, ``top_capped_erase``, ``llr.test_recomputed_banks``
    * - RV-2
      - PRBs dropped and replayed behind a recompute were reduced at the descriptor's cap,
        so the recovery could exceed 2,000 cycles
@@ -328,7 +328,7 @@ A name such as ``search_fe.test_recompute_cap_late`` is one case of a test.
        being written still adds 2,257 cycles in ``recompute_heavy``, which is listed in the
        known issues
      - ``recompute`` (at most 1,809 cycles added), ``recompute_heavy`` (fails),
-       ``top_replay_delay`` (fails on the error log entry, see the known issues)
+       ``top_replay_delay``
    * - RV-3
      - a fault in header word 1 or 4 in the RAM and in the copy left the erased context
        without a trusted PRB number, sequence number or channel entry, so the PRB's tokens

@@ -19,14 +19,6 @@ followed by a colon and the reason, as a bullet at the start of a line::
   The flush drops the entry after the reduction has finished, so the recompute, the replay
   at the cap of 16 and the rewrite of the entry all come on top. A hit while the PRB is
   still in the engine adds at most 1,809 cycles (``recompute``).
-* ``top_capped_erase.test_capped_recompute_erase``: a PRB erased after a capped recompute
-  leaves its first REs without flag 7. The hit is on a word of ``T``, which only tdm_llr
-  loads, so the PRB is erased from tdm_llr on. The front end has sent its first REs
-  before the hit with ``recomputed`` clear, and tdm_llr takes the PRB flags from the token
-  alone when its bank is loaded as erased. These REs leave with flag 8 only and the later
-  ones with flags 7 and 8, where the Interface document (section "Parity error
-  injection") requires both, on every beat of the PRB. tdm_llr must set ``recomputed`` on
-  every RE of a bank that the loader erased after a recompute.
 
 Missed targets and missing features
 -----------------------------------
@@ -48,9 +40,9 @@ Missed targets and missing features
 * Recovery after a state-buffer parity hit can exceed 2,000 cycles when the hit comes while
   the entry of a PRB that needs many LLL swaps is being written (``recompute_heavy``, 2,257
   cycles added). At the top level, a hit on a 67-swap PRB adds 1,569 cycles
-  (``top_parity_heavy``). The delay of a PRB replayed behind a recompute and of a capped
-  recompute that erases its PRB are not measured at the top level, because
-  ``top_replay_delay`` and ``top_capped_erase`` fail.
+  (``top_parity_heavy``), a capped recompute that erases it adds at most 1,635 cycles
+  (``top_capped_erase``), and the replay of such a PRB behind a recompute adds 51 cycles
+  (``top_replay_delay``).
 * Formal: the proofs of the whole search pipeline are bounded (depth 16 for order, 24 for
   progress, on 2 levels and ``M`` = 2), and the pipeline progress proof covers only tokens
   that need no search. The stage, context queue and tdm_out proofs are unbounded. The stage

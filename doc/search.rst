@@ -112,7 +112,8 @@ When every consumer holds its part, the loader pops the entry and sends its ``ch
 on ``chan_free_o``. A PRB whose header has ``flags.erased`` set gets its banks set valid
 with ``set_erase`` and no words. With every ``set_valid`` the loader gives the PRB's
 ``{seq, prb}`` on ``set_tag`` (``load_tag`` for the stages), and the consumer keeps it with
-the bank.
+the bank. The load of ``tdm_llr`` also carries ``set_recomputed``, which is high when the PRB
+has had a parity hit, and ``tdm_llr`` keeps it with the bank in the same way.
 
 Bank rules
 ~~~~~~~~~~
@@ -510,9 +511,11 @@ The output word holds the LLR bytes in output order, byte ``n`` in ``llr[n]``, s
 ``tdm_out`` copies them without reordering. Flags are those of the token, with ``erased``
 also set for markers, tokens without state and erased banks. ``prb_flags`` also holds the
 flags of the bank's own header, so a PRB recomputed after its first tokens passed the front
-end is still flagged. Every token produces one output word. ``ctl.prb_done`` pulses when a
-PRB's bank is released. The release happens when the closing token leaves ``llr_o``, and it
-is skipped when the job has ended since, because the abort has already cleared the bank.
+end is still flagged. A bank loaded as erased holds no header words, so ``prb_flags`` also
+gets ``recomputed`` on every token that meets a bank loaded with ``set_recomputed``. Every
+token produces one output word. ``ctl.prb_done`` pulses when a PRB's bank is released. The
+release happens when the closing token leaves ``llr_o``, and it is skipped when the job has
+ended since, because the abort has already cleared the bank.
 
 Checkers
 --------

@@ -319,9 +319,8 @@ the search rather than that of the preprocessing.
 
 The recovery figures below come from ``make test`` (the tests ``top_abort_recovery``,
 ``top_abort_recompute``, ``top_queue_ring_abort``, ``top_descriptors``,
-``top_framing_*``, ``top_parity_*``), each with the output not backpressured until the
-figure is taken. ``top_replay_delay`` and ``top_capped_erase`` also log recovery figures,
-but both fail before they reach them (see the known issues), so their figures are missing.
+``top_framing_*``, ``top_parity_*``, ``top_replay_delay`` and ``top_capped_erase``), each
+with the output not backpressured until the figure is taken.
 
 .. list-table::
    :header-rows: 1
@@ -352,6 +351,12 @@ but both fail before they reach them (see the known issues), so their figures ar
      - added to the idle time
    * - state buffer parity hit on a PRB that needs 67 swaps
      - 1,569
+     - added to the idle time
+   * - state buffer parity hit that a capped recompute turns into an erased PRB
+     - 1,635
+     - added to the idle time, the larger of the two runs
+   * - replay of a 67-swap PRB behind a recompute
+     - 51
      - added to the idle time
    * - abort during a recompute
      - 920
@@ -450,9 +455,10 @@ from an independent implementation.
      - the search front end against the model's front end: PRB switches, the backlog
        rule, one and two parity hits, a second hit after the first stages were loaded, a
        capped recompute that erases its PRB from stage 7 on, a header hit on such a PRB
-       before any load, a hit on the first header word, ended jobs, an all-erased PRB that
-       arrives before its state, aborts, and full-scale inputs that drive ``y0`` and
-       ``y_red`` into both saturation bounds in both parts
+       before any load, the recompute mark of every ``tdm_llr`` load, a hit on the first
+       header word, ended jobs, an all-erased PRB that arrives before its state, aborts,
+       and full-scale inputs that drive ``y0`` and ``y_red`` into both saturation bounds in
+       both parts
    * - ``search_fe_header``
      - the front end on the real state buffer, with each bit of each of the 5 header words
        flipped in the RAM, header words that fail in the RAM and in the copy, identity
@@ -470,7 +476,8 @@ from an independent implementation.
      - ``tdm_llr`` against the model's LLR function: random lists, far-off candidates,
        duplicates and ties, clip and gain settings, erased REs and markers, erased REs
        before their bank, an abort, py3gpp mapping, full-scale metrics, the gain extremes,
-       every clipped component, missing counter-hypotheses and a clip of zero
+       every clipped component, missing counter-hypotheses, a clip of zero, and banks loaded
+       after a parity hit, erased or not, with tokens sent before and after the hit
    * - ``out``
      - ``tdm_out``: random jobs under random backpressure, one beat a cycle for every RE
        size, erased REs and markers, an abort under backpressure, the abort port rule,

@@ -9,6 +9,7 @@ interface tdm_bank_load_if;
   logic [SWORD_W-1:0] wr_data;
   logic set_valid;
   logic set_erase;
+  logic set_recomputed;
   logic [SEQ_W+PRB_W-1:0] set_tag;
   logic [1:0] bank_free;
 
@@ -19,6 +20,7 @@ interface tdm_bank_load_if;
     output wr_data,
     output set_valid,
     output set_erase,
+    output set_recomputed,
     output set_tag,
     input bank_free
   );
@@ -30,6 +32,7 @@ interface tdm_bank_load_if;
     input wr_data,
     input set_valid,
     input set_erase,
+    input set_recomputed,
     input set_tag,
     output bank_free
   );

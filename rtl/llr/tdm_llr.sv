@@ -48,6 +48,7 @@ module tdm_llr
 
   logic [1:0] bank_valid;
   logic [1:0] bank_erase;
+  logic [1:0] bank_recomputed;
   tdm_state_hdr_t [1:0] bank_hdr;
   tdm_cval_t [1:0][MAX_LAYERS-1:0][MAX_LAYERS-1:0] bank_r;
   tdm_cint_t [1:0][MAX_LAYERS-1:0][MAX_LAYERS-1:0] bank_t;
@@ -134,11 +135,13 @@ module tdm_llr
     .wr_data      (load.wr_data),
     .set_valid    (load.set_valid),
     .set_erase    (load.set_erase),
+    .set_recomputed(load.set_recomputed),
     .clear        (ctl.abort),
     .release_valid(release_valid),
     .release_bank (out_entry.bank),
     .valid        (bank_valid),
     .erase        (bank_erase),
+    .recomputed   (bank_recomputed),
     .hdr          (bank_hdr),
     .r            (bank_r),
     .t            (bank_t),
@@ -192,6 +195,11 @@ module tdm_llr
       meta_new.prb_flags = token.prb_flags | bank_hdr[token.flags.bank].info.flags;
     end
     meta_new.prb_flags.erased = meta_new.prb_flags.erased || marked_erased;
+
+    // Take the recompute mark from the bank as well, because the front end may have sent the
+    // first tokens of the PRB before the hit and the header of an erased bank is not read
+    meta_new.prb_flags.recomputed = meta_new.prb_flags.recomputed
+                                 || (needs_bank && bank_recomputed[token.flags.bank]);
     meta_new.erased = meta_new.flags.erased;
     meta_new.release_bank = needs_bank && token.flags.last_of_prb;
     meta_new.bank = token.flags.bank;

@@ -13,11 +13,13 @@ module tdm_llr_bank
   input  logic [SWORD_W-1:0]                                     wr_data,
   input  logic                                                   set_valid,
   input  logic                                                   set_erase,
+  input  logic                                                   set_recomputed,
   input  logic                                                   clear,
   input  logic                                                   release_valid,
   input  logic                                                   release_bank,
   output logic [1:0]                                             valid,
   output logic [1:0]                                             erase,
+  output logic [1:0]                                             recomputed,
   output tdm_state_hdr_t [1:0]                                   hdr,
   output tdm_cval_t [1:0][MAX_LAYERS-1:0][MAX_LAYERS-1:0]        r,
   output tdm_cint_t [1:0][MAX_LAYERS-1:0][MAX_LAYERS-1:0]        t,
@@ -68,19 +70,22 @@ module tdm_llr_bank
     assign hdr[bank] = tdm_state_hdr_t'(hdr_words[bank][$bits(tdm_state_hdr_t)-1:0]);
   end
 
-  // Valid and erase marks
+  // Valid, erase and recompute marks
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       valid <= '0;
       erase <= '0;
+      recomputed <= '0;
     end else begin
       if (release_valid) begin
         valid[release_bank] <= 1'b0;
         erase[release_bank] <= 1'b0;
+        recomputed[release_bank] <= 1'b0;
       end
       if (set_valid) begin
         valid[wr_bank] <= 1'b1;
         erase[wr_bank] <= set_erase;
+        recomputed[wr_bank] <= set_recomputed;
       end
     end
   end

@@ -253,6 +253,7 @@ module tdm_search_loader
   assign llr_load.wr_data = state_rd.rdata;
   assign llr_load.set_valid = set_now && (consumer == CONSUMER_W'(LLR));
   assign llr_load.set_erase = erase_mode;
+  assign llr_load.set_recomputed = recomputed;
   assign llr_load.set_tag = {header.info.job.seq, header.info.prb};
 
   assign fe_set = set_now && (consumer == CONSUMER_W'(FE));

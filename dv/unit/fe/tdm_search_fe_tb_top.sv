@@ -31,6 +31,7 @@ module tdm_search_fe_tb_top
   output logic [SWORD_W-1:0]               llr_wr_data,
   output logic                             llr_set_valid,
   output logic                             llr_set_erase,
+  output logic                             llr_set_recomputed,
   output logic [SEQ_W+PRB_W-1:0]           llr_set_tag,
   input  logic [1:0]                       llr_bank_free,
   output logic                             load_valid,
@@ -90,6 +91,7 @@ module tdm_search_fe_tb_top
   assign llr_wr_data = llr_load.wr_data;
   assign llr_set_valid = llr_load.set_valid;
   assign llr_set_erase = llr_load.set_erase;
+  assign llr_set_recomputed = llr_load.set_recomputed;
   assign llr_set_tag = llr_load.set_tag;
   assign llr_load.bank_free = llr_bank_free;
   assign tok_valid = tok_link.valid;

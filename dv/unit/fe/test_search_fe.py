@@ -155,7 +155,7 @@ class Bench:
                 assert not llr_valid[bank]
                 llr_valid[bank] = 1
                 self.check_load(("llr",), llr_words[bank], int(dut.llr_set_erase.value), bank,
-                                int(dut.llr_set_tag.value))
+                                int(dut.llr_set_tag.value), int(dut.llr_set_recomputed.value))
                 llr_words[bank] = {}
 
             # Tokens into a model of the stages, which releases the banks in order
@@ -323,12 +323,15 @@ class Bench:
         dut.state_rtag.value = self.read_word[3] if self.read_word else 0
         dut.state_rprb.value = self.read_word[4] if self.read_word else 0
 
-    def check_load(self, consumer, words, erase, bank, tag):
+    def check_load(self, consumer, words, erase, bank, tag, recomputed=None):
         queue = self.expected_loads.setdefault(consumer, [])
         assert queue, f"unexpected load of {consumer}"
-        expected, expected_erase, expected_bank, expected_tag = queue.pop(0)
+        load = queue.pop(0)
+        expected, expected_erase, expected_bank, expected_tag = load[:4]
         assert tag == expected_tag, f"{consumer}: tag {tag:#x} != {expected_tag:#x}"
         assert erase == expected_erase, f"{consumer}: erase mark {erase}"
+        if recomputed is not None:
+            assert recomputed == load[4], f"{consumer}: recompute mark {recomputed} for tag {tag:#x}"
         assert bank == expected_bank, f"{consumer}: bank {bank} != {expected_bank}"
         if not erase:
             assert words == expected, f"{consumer}: words differ"
@@ -426,7 +429,8 @@ def add_prb(bench, rng, job, prb, count, bank, chan_entry, first_prb=False, last
         bench.expected_loads.setdefault(("stage", LEVELS - 1 - level), []).append(
             (expected, int(erase_level), bank, tag))
     bench.expected_loads.setdefault(("llr",), []).append(
-        (dict(tw.llr_words(words)), int(erase_banks or erase_from is not None), bank, tag))
+        (dict(tw.llr_words(words)), int(erase_banks or erase_from is not None), bank, tag,
+         int(bool(hits))))
     for re_idx in range(count if with_res else 0):
         y = case.y_q[re_idx] if ys is None else ys[re_idx]
         erased = re_idx in erased_res or erase_banks

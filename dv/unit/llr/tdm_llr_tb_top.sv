@@ -17,6 +17,7 @@ module tdm_llr_tb_top
   input  logic [SWORD_W-1:0]       load_wr_data,
   input  logic                     load_set_valid,
   input  logic                     load_set_erase,
+  input  logic                     load_set_recomputed,
   input  logic [SEQ_W+PRB_W-1:0]   load_set_tag,
   output logic [1:0]               load_bank_free,
   output logic                     llr_valid,
@@ -50,6 +51,7 @@ module tdm_llr_tb_top
   assign load_link.wr_data = load_wr_data;
   assign load_link.set_valid = load_set_valid;
   assign load_link.set_erase = load_set_erase;
+  assign load_link.set_recomputed = load_set_recomputed;
   assign load_link.set_tag = load_set_tag;
   assign load_bank_free = load_link.bank_free;
 

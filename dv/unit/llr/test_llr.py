@@ -28,9 +28,10 @@ class Item:
 class Prb:
     """One PRB: its bank words (None for a bank-less PRB) and its tokens."""
 
-    def __init__(self, words=None, erase=False, tag=0):
+    def __init__(self, words=None, erase=False, tag=0, recomputed=False):
         self.words = words
         self.erase = erase
+        self.recomputed = recomputed
         self.tag = tag
         self.items = []
         self.bank = 0
@@ -54,7 +55,8 @@ class Bench:
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
         for name in ("list_valid", "list_data", "y0_valid", "y0_data", "load_wr_valid",
                      "load_wr_bank", "load_wr_addr", "load_wr_data", "load_set_valid",
-                     "load_set_erase", "load_set_tag", "llr_ready", "abort", "ended"):
+                     "load_set_erase", "load_set_recomputed", "load_set_tag", "llr_ready",
+                     "abort", "ended"):
             getattr(dut, name).value = 0
         dut.llr_clip.value = self.clip
         dut.rst_n.value = 0
@@ -87,10 +89,12 @@ class Bench:
             dut.load_wr_bank.value = bank
             dut.load_set_valid.value = 1
             dut.load_set_erase.value = int(prb.erase)
+            dut.load_set_recomputed.value = int(prb.recomputed)
             dut.load_set_tag.value = prb.tag
             await RisingEdge(dut.clk)
             dut.load_set_valid.value = 0
             dut.load_set_erase.value = 0
+            dut.load_set_recomputed.value = 0
             prb.loaded = True
             bank ^= 1
 
@@ -352,6 +356,60 @@ async def test_erasures_and_markers(dut):
     prbs.append(build_prb(rng, random_job(rng), 5, 5, 127))
     set_bank_bits(prbs)
     await bench.run(prbs)
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_recomputed_banks(dut):
+    """Banks loaded after a parity hit flag every RE of their PRB recomputed, erased or not."""
+    bench = Bench(dut, seed=23)
+    await bench.start()
+    rng = random.Random(2323)
+    prbs = []
+    clear = {"erased": 0, "rank_def": 0, "capped": 0, "recomputed": 0}
+
+    # Mark the tokens sent after the hit recomputed, as the front end does
+    def split_tokens(prb, job, hit_at, erased_bank):
+        for item in prb.items:
+            fields = tw.unpack(tw.TOKEN, item.token)
+            late = fields["re_idx"] >= hit_at
+            fields["prb_flags"]["recomputed"] = int(late)
+            item.token = tw.pack(tw.TOKEN, fields)
+            if erased_bank:
+                item.expected = expected_of(job, fields["prb"], fields["re_idx"], fields["flags"],
+                                            clear, marked=1)
+            item.expected["prb_flags"]["recomputed"] = 1
+
+    # Capped recompute: the bank is loaded as erased and the first 3 tokens predate the hit
+    for index in range(2):
+        job = random_job(rng, layers=8, mods=(2,) * 8)
+        prb = build_prb(rng, job, index, 6, 127)
+        prb.erase = True
+        prb.recomputed = True
+        split_tokens(prb, job, 3, erased_bank=True)
+        prbs.append(prb)
+        dut._log.info("PRB %d: erased bank after a recompute, REs 0 to 2 sent before the hit",
+                      index)
+
+    # Recompute that kept the result, loaded with a header whose flags are clear
+    job = random_job(rng, layers=4)
+    prb = build_prb(rng, job, 2, 5, 127, header_flags={"erased": 0, "rank_def": 0, "capped": 0})
+    prb.recomputed = True
+    split_tokens(prb, job, 2, erased_bank=False)
+    prbs.append(prb)
+
+    # Banks reused by PRBs without a hit keep the flag clear
+    prbs.append(build_prb(rng, random_job(rng), 3, 4, 127))
+    job = random_job(rng)
+    erased = build_prb(rng, job, 4, 4, 127)
+    erased.erase = True
+    for item in erased.items:
+        fields = tw.unpack(tw.TOKEN, item.token)
+        item.expected = expected_of(job, 4, fields["re_idx"], fields["flags"], clear, marked=1)
+    prbs.append(erased)
+    prbs.append(build_prb(rng, random_job(rng), 5, 4, 127))
+    set_bank_bits(prbs)
+    await bench.run(prbs)
+    dut._log.info("recomputed flag on every RE of the recomputed PRBs, clear on the others")
 
 
 @cocotb.test(timeout_time=50, timeout_unit="us")

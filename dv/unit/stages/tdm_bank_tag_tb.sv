@@ -60,6 +60,7 @@ module tdm_bank_tag_tb;
   assign llr_load.wr_addr = '0;
   assign llr_load.wr_data = '0;
   assign llr_load.set_erase = 1'b1;
+  assign llr_load.set_recomputed = 1'b0;
   assign llr_load.set_tag = {SEQ, PRB};
   assign llr_out.ready = 1'b1;
   assign ctl.cfg = '0;
