@@ -27,6 +27,7 @@ module tdm_lll_checker
   input logic                                        wr_drop,
   input logic                                        flush,
   input logic                                        commit,
+  input logic                                        keep,
   input logic                                        held_valid,
   input logic                                        writer_busy
 );
@@ -161,14 +162,22 @@ module tdm_lll_checker
     !rst_n ##1 !rst_n |-> !(wr_valid && wr_ready))
   else $error("entry word taken during reset");
 
-  // A flush leaves nothing held, and the writer drops its entry in the next cycle
+  // A flush leaves nothing held, and the writer drops its entry in the next cycle unless it keeps it
   a_flush_empty : assert property (@(posedge clk) disable iff (!rst_n)
     flush |=> !held_valid && !result_take)
   else $error("PRB still held after a flush");
 
   a_flush_drop : assert property (@(posedge clk) disable iff (!rst_n)
-    flush && writer_busy && !wr_drop && !(wr_valid && wr_ready && wr_commit) |=> wr_drop)
+    flush && writer_busy && !keep && !wr_drop && !(wr_valid && wr_ready && wr_commit) |=> wr_drop)
   else $error("entry being written is not dropped after a flush");
+
+  a_flush_keep : assert property (@(posedge clk) disable iff (!rst_n)
+    flush && keep |=> writer_busy && !wr_drop)
+  else $error("kept entry dropped after a flush");
+
+  a_keep_new : assert property (@(posedge clk) disable iff (!rst_n)
+    keep |-> writer_busy && !wr_redo && !(wr_valid && wr_ready && wr_commit))
+  else $error("keep reported for a redo entry or a finished one");
 
   a_commit_report : assert property (@(posedge clk) disable iff (!rst_n)
     commit |-> wr_valid && wr_ready && wr_commit && !wr_redo)
@@ -214,6 +223,7 @@ bind tdm_lll tdm_lll_checker u_lll_checker (
   .wr_drop       (state_wr.drop),
   .flush         (pre.flush),
   .commit        (pre.commit),
+  .keep          (pre.keep),
   .held_valid    (held_valid),
   .writer_busy   (!writer_idle)
 );

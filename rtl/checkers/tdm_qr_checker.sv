@@ -23,7 +23,9 @@ module tdm_qr_checker
   input logic                  flush,
   input logic                  commit,
   input logic [     SEQ_W-1:0] commit_seq,
+  input logic                  keep,
   input logic                  list_match,
+  input logic                  list_keep,
   input logic [           2:0] list_count,
   input logic [           2:0] list_issued,
   input logic [JOB_QUEUE_DEPTH-1:0] ended
@@ -75,6 +77,10 @@ module tdm_qr_checker
   a_commit_known : assert property (@(posedge clk) disable iff (!rst_n)
     commit && !list_match |-> ended[commit_seq])
   else $error("commit of a PRB that is not in the replay list");
+
+  a_keep_known : assert property (@(posedge clk) disable iff (!rst_n)
+    flush && keep |-> list_keep)
+  else $error("flush keeps an entry that is not in the replay list");
 
   a_flush_recompute : assert property (@(posedge clk) disable iff (!rst_n)
     flush |-> recompute_valid && recompute_ready)
@@ -197,7 +203,9 @@ bind tdm_qr tdm_qr_checker u_qr_checker (
   .flush(pre.flush),
   .commit(pre.commit),
   .commit_seq(pre.commit_seq),
+  .keep(pre.keep),
   .list_match(list_match),
+  .list_keep(list_keep),
   .list_count(list_count),
   .list_issued(list_issued),
   .ended(ctl.ended)

@@ -5,12 +5,14 @@ interface tdm_pre_if;
 
   logic flush;
   logic commit;
+  logic keep;
   logic [SEQ_W-1:0] commit_seq;
   logic [PRB_W-1:0] commit_prb;
 
   modport qr(
     output flush,
     input commit,
+    input keep,
     input commit_seq,
     input commit_prb
   );
@@ -18,6 +20,7 @@ interface tdm_pre_if;
   modport lll(
     input flush,
     output commit,
+    output keep,
     output commit_seq,
     output commit_prb
   );

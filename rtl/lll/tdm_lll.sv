@@ -52,6 +52,7 @@ module tdm_lll
   logic writer_idle;
   logic writer_committed;
   logic writer_commit_now;
+  logic writer_keep;
   logic [SEQ_W-1:0] writer_seq;
   logic [PRB_W-1:0] writer_prb;
   tdm_state_hdr_t out_hdr;
@@ -158,6 +159,7 @@ module tdm_lll
     .idle       (writer_idle),
     .committed  (writer_committed),
     .commit_now (writer_commit_now),
+    .keep       (writer_keep),
     .entry_seq  (writer_seq),
     .entry_prb  (writer_prb),
     .wr_valid   (state_wr.valid),
@@ -169,8 +171,9 @@ module tdm_lll
     .wr_ready   (state_wr.ready)
   );
 
-  // Report new entries to tdm_qr as they commit
+  // Report new entries to tdm_qr as they commit, and the entry that a flush leaves alone
   assign pre.commit = writer_commit_now && !state_wr.redo;
+  assign pre.keep = writer_keep;
   assign pre.commit_seq = writer_seq;
   assign pre.commit_prb = writer_prb;
 

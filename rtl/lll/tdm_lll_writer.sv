@@ -26,6 +26,7 @@ module tdm_lll_writer
   output logic                                          idle,
   output logic                                          committed,
   output logic                                          commit_now,
+  output logic                                          keep,
   output logic [SEQ_W-1:0]                              entry_seq,
   output logic [PRB_W-1:0]                              entry_prb,
 
@@ -164,7 +165,7 @@ module tdm_lll_writer
             wr_drop <= 1'b0;
             committed <= wr_commit;
             state <= WS_IDLE;
-          end else if (flush) begin
+          end else if (flush && !keep) begin
             // Withdraw any word and drop the entry without a word, because a full buffer may
             // never be ready for it. The buffer takes a drop in any cycle.
             dropping <= 1'b1;
@@ -199,6 +200,11 @@ module tdm_lll_writer
       endcase
     end
   end
+
+  // Finish a new entry through a flush once the buffer has taken a word of it. The entry then
+  // has its slot, because only this writer allocates entries, so it cannot block the recompute.
+  assign keep = (state == WS_SEND) && !wr_redo && !dropping && !wr_drop && !killed
+             && (sent_any || transferred) && !(transferred && wr_commit);
 
   assign idle = state == WS_IDLE;
   assign commit_now = transferred && wr_commit;

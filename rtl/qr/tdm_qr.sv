@@ -112,6 +112,7 @@ module tdm_qr
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic list_match;
+  logic list_keep;
   logic [LIST_COUNT_W-1:0] list_count;
   logic [LIST_COUNT_W-1:0] list_issued;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -188,7 +189,8 @@ module tdm_qr
 
   assign taken_dead = ctl.ended[taken.job.seq] || (take_replay && list_dead);
 
-  // A recompute drops every result that has no state slot yet, here and in tdm_lll
+  // A recompute drops every result that has no state slot yet, here and in tdm_lll, apart from
+  // an entry that tdm_lll has started to write
   assign pre.flush = take_recompute;
   assign list_push = take_new && !ctl.ended[prb_data.job.seq];
 
@@ -202,6 +204,7 @@ module tdm_qr
     .replay(take_replay),
     .flush(pre.flush),
     .commit(pre.commit),
+    .keep(pre.keep),
     .commit_seq(pre.commit_seq),
     .commit_prb(pre.commit_prb),
     .ended(ctl.ended),
@@ -210,6 +213,7 @@ module tdm_qr
     .pending(list_pending),
     .full(list_full),
     .match(list_match),
+    .keep_match(list_keep),
     .count(list_count),
     .issued(list_issued)
   );

@@ -14,6 +14,7 @@ module tdm_qr_list
   input  logic                       replay,
   input  logic                       flush,
   input  logic                       commit,
+  input  logic                       keep,
   input  logic [          SEQ_W-1:0] commit_seq,
   input  logic [          PRB_W-1:0] commit_prb,
   input  logic [JOB_QUEUE_DEPTH-1:0] ended,
@@ -22,6 +23,7 @@ module tdm_qr_list
   output logic                       pending,
   output logic                       full,
   output logic                       match,
+  output logic                       keep_match,
   output logic [   LIST_COUNT_W-1:0] count,
   output logic [   LIST_COUNT_W-1:0] issued
 );
@@ -37,6 +39,8 @@ module tdm_qr_list
   logic [LIST_W-1:0] list_tail;
   logic [LIST_COUNT_W-1:0] list_pops;
   logic list_match;
+  logic list_keep;
+  logic [LIST_COUNT_W-1:0] list_kept;
 
   assign list_next = list_head + LIST_W'(list_issued);
   assign list_tail = list_head + LIST_W'(list_count);
@@ -50,23 +54,32 @@ module tdm_qr_list
   assign pending = (list_issued != list_count);
   assign full = (list_count == LIST_COUNT_W'(LIST_DEPTH));
   assign match = list_match;
+  assign keep_match = list_keep;
   assign count = list_count;
   assign issued = list_issued;
 
   // Leave the list on commit, or at the head once the job has ended
   always_comb begin
     logic [LIST_W-1:0] slot;
+    logic named;
     list_pops = '0;
     list_match = 1'b0;
+    list_keep = 1'b0;
+    list_kept = '0;
     if (list_count != '0 && list_dead[list_head]) begin
       list_pops = LIST_COUNT_W'(1);
     end
     for (int offset = LIST_DEPTH - 1; offset >= 0; offset--) begin
       slot = list_head + LIST_W'(offset);
-      if (commit && LIST_COUNT_W'(offset) < list_issued && list_info[slot].job.seq == commit_seq
-          && list_info[slot].prb == commit_prb) begin
+      named = LIST_COUNT_W'(offset) < list_issued && list_info[slot].job.seq == commit_seq
+              && list_info[slot].prb == commit_prb;
+      if (commit && named) begin
         list_pops = LIST_COUNT_W'(offset + 1);
         list_match = 1'b1;
+      end
+      if (keep && named) begin
+        list_kept = LIST_COUNT_W'(offset + 1);
+        list_keep = 1'b1;
       end
     end
   end
@@ -87,8 +100,11 @@ module tdm_qr_list
       list_head <= list_head + LIST_W'(list_pops);
       list_count <= list_count - list_pops + LIST_COUNT_W'(push);
 
-      // A dead head may leave in the cycle it is taken again, so the take then counts for nothing
-      if (flush || list_pops > list_issued) begin
+      // A dead head may leave in the cycle it is taken again, so the take then counts for nothing.
+      // A flush replays every PRB after the entry that tdm_lll keeps writing.
+      if (flush && list_keep && list_kept > list_pops) begin
+        list_issued <= list_kept - list_pops;
+      end else if (flush || list_pops > list_issued) begin
         list_issued <= '0;
       end else begin
         list_issued <= list_issued - list_pops + LIST_COUNT_W'(replay) + LIST_COUNT_W'(push);

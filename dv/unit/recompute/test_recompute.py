@@ -152,11 +152,13 @@ class Bench:
         self.qr_sent = []
         self.flushes = []
         self.replayed = set()
+        self.kept = set()
         self.lll_starts = {}
         self.commit_cycles = {}
         self.reducing_last = 0
         self.expect_recompute = None
         self.writing = {}
+        self.writing_redo = False
         self.commits = []
         self.drops = 0
 
@@ -259,7 +261,8 @@ class Bench:
         dut = self.dut
 
         # Flushes, with what each one found
-        if int(dut.flush.value):
+        flushed = int(dut.flush.value)
+        if flushed:
             self.flushes.append({
                 "cycle": self.cycle,
                 "waiting": int(dut.qr_valid.value) and not int(dut.qr_ready.value),
@@ -292,6 +295,7 @@ class Bench:
             address = int(dut.wr_addr.value)
             assert address not in self.writing, f"entry word {address} written twice"
             self.writing[address] = int(dut.wr_data.value)
+            self.writing_redo = bool(int(dut.wr_redo.value))
             if int(dut.wr_commit.value):
                 words = [self.writing.get(index, 0) for index in range(STATE_WORDS)]
                 assert len(self.writing) == STATE_WORDS, f"commit after {len(self.writing)} words"
@@ -300,9 +304,15 @@ class Bench:
                 self.commit_cycles[(seq, prb, int(dut.wr_redo.value))] = self.cycle
                 self.writing = {}
 
-        # Every PRB still without a committed entry after the flush cycle is replayed
-        if int(dut.flush.value):
-            self.replayed.update(self.uncommitted())
+        # Every PRB still without a committed entry after the flush cycle is replayed, apart from a
+        # new entry of which the buffer has taken a word
+        if flushed:
+            waiting = self.uncommitted()
+            kept = waiting[0] if waiting and self.writing and not self.writing_redo else None
+            if kept is not None:
+                self.kept.add(kept)
+            self.flushes[-1]["kept"] = kept
+            self.replayed.update(key for key in waiting if key != kept)
 
     def uncommitted(self):
         committed = {(seq, prb) for seq, prb, redo, _ in self.commits if not redo}
@@ -629,7 +639,8 @@ async def heavy_replay(dut, seed, points):
     """Runs a job whose last PRB is heavy once clean, then once per point with a hit on the
     second-last PRB. A point is a function of the last PRB's clean engine and commit times
     that gives the cycle, counted from when tdm_lll took that PRB, at which the hit is
-    requested. Returns the requested offsets and the delays added to the last PRB."""
+    requested. Returns the requested offset, the delay added to the last PRB and whether the
+    flush replayed the last PRB or kept its entry, for every point."""
     bench = Bench(dut, seed=seed)
     await bench.start()
     model_job = make_job(seq=0, tag=0)
@@ -676,10 +687,12 @@ async def heavy_replay(dut, seed, points):
         await bench.wait_loaded(everything, 80000)
         first = bench.lll_starts[last.key][0]
         requested = bench.requests[-1][1] - first
-        assert last.key in bench.replayed, f"a hit {requested} cycles in did not drop the last PRB"
+        fate = "kept" if last.key in bench.kept else "replayed" if last.key in bench.replayed else None
+        assert fate, f"a hit {requested} cycles in came after the last PRB committed"
         added = bench.commit_cycles[(seq, last.prb, 0)] - first - clean
-        results.append((requested, added))
-        dut._log.info("hit %d cycles after the last PRB was taken: %d cycles added", requested, added)
+        results.append((requested, added, fate))
+        dut._log.info("hit %d cycles after the last PRB was taken, last PRB %s: %d cycles added",
+                      requested, fate, added)
 
     bench.check(everything, hit_keys)
     await bench.check_idle()
@@ -693,7 +706,8 @@ async def test_heavy_replay(dut):
     points = [lambda engine, clean, share=share: int(share * engine) for share in (0.5, 0.75, 0.9)]
     points.append(lambda engine, clean: engine - 4)
     results = await heavy_replay(dut, 707, points)
-    worst = max(added for _, added in results)
+    assert all(fate == "replayed" for _, _, fate in results), f"the last PRB was not replayed: {results}"
+    worst = max(added for _, added, _ in results)
     dut._log.info("worst delay added by a hit while the replayed PRB is in the engine: %d cycles",
                   worst)
     assert worst <= 2000, f"a parity hit added {worst} cycles"
