@@ -221,8 +221,10 @@ Review of the changed design
    * - CR-08
      - a state parity hit on a PRB that needs many LLL swaps adds more than 2,000 cycles
      - medium
-     - measured and listed with its figure when missed
-     - ``top_parity_state``
+     - a flush keeps the entry being written, and the PRB in the LLL engine when the buffer
+       has room for it and it is done before the recompute result arrives. The figure is
+       measured and listed when missed.
+     - ``top_parity_state``, ``top_parity_heavy``, ``recompute``, ``recompute_heavy``
    * - CR-09
      - the idle bit could not show recovery while other jobs were queued
      - medium

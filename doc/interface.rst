@@ -621,10 +621,14 @@ Bits 23 and 31:26 of ``DESC0``, bits 15:9 and 31:25 of ``DESC1`` and bits 31:8 o
 
 A PRB that is recomputed after a state-buffer parity error is reduced with at most 16
 swaps, even when ``swap_cap`` is larger, so that the recompute fits the recovery time.
-The same cap applies to every later PRB of the block that had no state entry yet when the
-recompute started, because those PRBs are dropped and computed again behind it. All of
-these PRBs are flagged recomputed (flag 7). When the 16 swaps end the loop, the PRB is
-flagged capped and ``EV_LLL_CAP`` is raised as for ``swap_cap``.
+The same cap applies to the later PRBs of the block that had no state entry yet when the
+recompute started, because those PRBs are dropped and computed again behind it. Two of
+them may be kept instead, with their first result. The PRB whose state entry was being
+written is kept, and so is the PRB after it when its reduction ends before the recompute
+needs the reduction engine and the state buffer has room for it. The recomputed and
+replayed PRBs are flagged recomputed (flag 7), and a kept PRB is not. When the 16 swaps
+end the loop, the PRB is flagged capped and ``EV_LLL_CAP`` is raised as for
+``swap_cap``.
 
 A push is accepted when the queue has room, a status-ring slot is free and every field is
 in range. A push that is accepted adds the job to the queue and reserves a slot in the

@@ -33,9 +33,11 @@ Missed targets and missing features
   because neither detector made an error in the 256,000 to 1,536,000 bits per point that
   ``make accuracy`` runs. About 10^8 bits per point would be needed for 100 errors, which
   the bit-true model cannot run in reasonable time.
-* Recovery after a state-buffer parity hit on a PRB that needs many LLL swaps can exceed
-  2,000 cycles (design review CR-08). The figure is measured only for the PRB of
-  ``top_parity_state``.
+* Recovery after a state-buffer parity hit on a PRB that needs many LLL swaps is measured
+  only in the cases of ``top_parity_state``, ``top_parity_heavy``, ``top_replay_delay``,
+  ``recompute`` and ``recompute_heavy`` (design review CR-08), where it stays within 2,000
+  cycles. A hit while the state buffer has fewer free entries than tdm_lll needs drops the
+  PRB in the LLL engine however close it is to done, and no test measures that case.
 * Formal: the search pipeline proofs are bounded (depth 16 for order, 24 for progress) on
   an instance with 2 levels and ``M`` = 2 and an abstracted data path, progress of a token
   that is searched is not proven, and tdm_out is proven to depth 12 only. The formal
@@ -50,6 +52,8 @@ Weaknesses found by review or probes
 * A parity hit on a state header word builds the recompute request from the header word
   that was read with the error. A real bit flip in the PRB fields of the header would
   recompute the wrong PRB.
+* The flush rule by which tdm_lll keeps the entry being written and the PRB in its engine
+  has not had the design review that a change of the architecture gets.
 * The size-reduction condition of the reduced basis holds to 0.55 of the diagonal rather
   than 0.5, because the reciprocals of the diagonal carry rounding errors over the swaps.
   The LLL checker allows for this.

@@ -32,7 +32,8 @@ Ports
      - one result per PRB, from a register
    * - ``pre``
      - ``tdm_pre_if``, ``qr`` side
-     - ``flush`` is driven, the commit reports of tdm_lll are read
+     - ``flush`` is driven, the commit, keep, hold and requeue reports of tdm_lll are
+       read
    * - ``ctl``
      - ``tdm_ctl_if``, unit
      - ``ended`` is read, ``event_hit``, ``event_info``, ``busy`` and ``prb_done`` are
@@ -168,7 +169,8 @@ asserts that ``R`` is upper triangular with a real positive diagonal, that ``per
 permutation of the used layers, that ``rcp.mant`` lies in ``[2^14, 2^15]``, and that the
 unused positions and the arithmetic of an erased PRB are zero. A result must stay
 offered until it is taken, unless a flush withdraws it. The replay list never holds more
-than four PRBs, and every commit report names a listed PRB or one of an ended job.
+than four PRBs, every commit report names a listed PRB or one of an ended job, every PRB
+that tdm_lll keeps through a flush is listed, and a requeue comes only with an issued PRB.
 The replay list is kept in ``tdm_qr_list``. Every entry of ``R`` must stay below 92,800
 and every entry of ``Qh`` within 65,541 in magnitude, the bounds under which the unit
 needs no saturation for them (numerics document, section "Saturation bounds").
@@ -212,10 +214,11 @@ Ports
      - one QR result per PRB. Ready is high while the engine is idle.
    * - ``state_wr``
      - ``tdm_state_wr_if``, writer
-     - entry words, one per transfer
+     - entry words, one per transfer. ``free`` is read at a flush.
    * - ``pre``
      - ``tdm_pre_if``, ``lll`` side
-     - ``flush`` is read, every commit of a new entry is reported
+     - ``flush`` is read, every commit of a new entry and every PRB kept through a flush
+       is reported
    * - ``ctl``
      - ``tdm_ctl_if``, unit
      - ``ended`` is read, ``event_hit``, ``event_info``, ``busy`` and ``prb_done`` are
@@ -356,8 +359,9 @@ the reciprocals and of the output: ``6500 n2 + 51200 (b + c + 8) >= 64 delta b^2
 ``n2``, ``b`` and ``c`` as in the Lovasz test. The checker also checks the ``state_wr``
 handshake and that ``commit`` comes only with the last word. A word offered on
 ``state_wr`` must be held until it is taken, unless a flush withdraws it. After a flush
-no PRB is held, and an entry being written is dropped in the next cycle. Every commit
-report must match a committed new entry.
+no PRB is held unless the engine keeps it, and an entry being written is dropped in the
+next cycle unless the writer keeps it. A kept entry is a new one that has not taken its
+last word. Every commit report must match a committed new entry.
 
 The unit testbench (``dv/unit/lll``) compares every word of every entry with the
 bit-true model. Each model result is first checked against the testbench's own
@@ -422,6 +426,9 @@ Write port
    * - ``ready``
      - high when the reader does not read in this cycle and, for a new entry, fewer
        than four entries are taken
+   * - ``free``
+     - the number of entries not taken, 0 to 4. An entry being written is not counted
+       as taken before its ``commit``.
 
 A new entry is written to the first free slot. While all four are taken, ``ready`` is
 low for new words but stays available for ``redo`` words.
@@ -489,10 +496,11 @@ Recompute
 When the front end of tdm_search finds a parity error in the head entry of the state
 buffer, it invalidates the entry and sends the entry's ``info`` with ``recompute`` set
 to ``recompute_i`` of tdm_qr. The PRB is redone from its stored channel and written
-into the head entry with ``redo``. Every later PRB that has no committed entry yet is
-dropped and redone after it, in order. Without the drop, a full buffer would deadlock,
-because the head entry is invalid, the other three are taken, and tdm_lll holds PRBs
-that wait for a slot, so the recompute result could never reach the buffer. The channel
+into the head entry with ``redo``. Later PRBs that have no committed entry yet are
+dropped and redone after it, in order, apart from at most two that tdm_lll keeps (see
+"Kept PRBs" below). Without the drop, a full buffer would deadlock, because the head
+entry is invalid, the other three are taken, and tdm_lll holds PRBs that wait for a
+slot, so the recompute result could never reach the buffer. The channel
 buffer keeps each PRB's channel until its state has loaded without error, so every
 dropped PRB can be read again.
 
@@ -527,32 +535,73 @@ The two units are linked by ``tdm_pre_if``:
    * - ``commit_seq``, ``commit_prb``
      - tdm_lll
      - job sequence number and PRB number of that entry
+   * - ``keep``
+     - tdm_lll
+     - high while a flush in this cycle would leave tdm_lll a PRB to finish. tdm_qr reads
+       it with ``flush``.
+   * - ``keep_seq``, ``keep_prb``
+     - tdm_lll
+     - job sequence number and PRB number of the youngest PRB kept
+   * - ``hold``
+     - tdm_lll
+     - high while the engine reduces a kept PRB. tdm_qr takes no replayed or new PRB
+       then.
+   * - ``requeue``
+     - tdm_lll
+     - high for one cycle when the engine abandons its kept PRB for the recompute, so
+       that tdm_qr replays it
 
 Sequence
 ~~~~~~~~
 
 1. tdm_qr abandons the PRB in progress and drains, as for an ended job.
 2. In the cycle in which it takes the request, tdm_qr asserts ``flush``, withdraws any
-   result from ``qr_o`` and marks every listed PRB for replay. A result that tdm_lll
+   result from ``qr_o`` and marks for replay every listed PRB after the youngest one
+   that tdm_lll keeps, or every listed PRB when ``keep`` is low. A result that tdm_lll
    takes in that cycle is discarded.
-3. tdm_lll drops the PRB in its engine and the entry in its writer, unless the last word
-   of that entry is taken in the flush cycle. The writer asserts ``drop`` for one cycle
-   without ``valid``, because a full buffer would never take a word. Committed entries
-   stay.
-4. tdm_qr computes the recompute PRB, and tdm_lll reduces it and writes it into the head
-   entry with ``redo``.
-5. tdm_qr takes the listed PRBs again, oldest first, discards those whose job has ended,
-   and then resumes ``prb_i``. ``tdm_qr_list`` sets ``flags.recomputed`` in every PRB that
-   it hands out again, and leaves ``info.recompute`` clear, so tdm_lll reduces the PRB with
-   the recompute cap and writes it as a new entry, never with ``redo``.
+3. tdm_lll drops the PRB in its engine and the entry in its writer, unless it keeps them
+   or the last word of that entry is taken in the flush cycle. The writer asserts
+   ``drop`` for one cycle without ``valid``, because a full buffer would never take a
+   word. Committed entries stay.
+4. tdm_qr computes the recompute PRB. tdm_lll reduces it once the engine is free and
+   writes it into the head entry with ``redo`` after any kept entry.
+5. Once ``hold`` is low, tdm_qr takes the PRBs marked for replay, oldest first, discards
+   those whose job has ended, and then resumes ``prb_i``. ``tdm_qr_list`` sets
+   ``flags.recomputed`` in every PRB that it hands out again, and leaves
+   ``info.recompute`` clear, so tdm_lll reduces the PRB with the recompute cap and writes
+   it as a new entry, never with ``redo``.
 
-Results therefore leave tdm_qr in the order recompute, listed PRBs, new PRBs, and new
-entries commit in PRB order. A request for a PRB whose job has ended still flushes. tdm_qr
-discards the request itself, and the front end pops the invalidated entry.
+Results therefore leave tdm_qr in the order recompute, replayed PRBs, new PRBs. New
+entries commit in PRB order, because the kept PRBs are the oldest ones without an entry
+and the writer finishes them before it takes anything else. A request for a PRB whose
+job has ended still flushes. tdm_qr discards the request itself, and the front end pops
+the invalidated entry.
 
-Note that a flush withdraws words that were offered but not taken on ``qr_o`` and on
-``state_wr``, which the stream rules otherwise forbid. A redone PRB raises its events
+Note that a flush withdraws words that were offered but not taken on ``qr_o``, and on
+``state_wr`` when the entry is not kept, which the stream rules otherwise forbid. A redone PRB raises its events
 (channel parity, rank deficiency, swap cap, ``T`` overflow) again.
+
+Kept PRBs
+~~~~~~~~~
+
+tdm_lll keeps work through a flush when it can reach the buffer in order without holding
+up the recompute. A kept PRB keeps its first result, reduced at the descriptor's swap cap,
+and its ``flags.recomputed`` stays clear. A PRB of an ended job or a ``redo`` entry is
+never kept.
+
+* The writer keeps a new entry once the buffer has taken a word of it and its last word
+  has not been taken yet. The buffer took that word while fewer than four entries were
+  taken, and only tdm_lll allocates entries, so the entry is sure to get its slot.
+* The engine keeps its PRB, reduced or still being reduced, when the writer is idle and
+  ``free`` is at least 1, or when the writer keeps its entry and ``free`` is at least 2.
+
+The recompute needs the engine, so a kept PRB that is still being reduced when the
+recompute result is offered on ``qr_i`` is abandoned then, and ``requeue`` tells tdm_qr
+to replay it. The recompute result comes after at least the QR time of the PRB (section
+"Cycle budget" of tdm_qr), so a reduction that ends within that time costs the recovery
+nothing. A kept PRB that is done but waits for the writer is never abandoned. It delays
+the recompute by at most the rest of the kept entry. tdm_qr takes no replayed or new PRB
+while ``hold`` is high, so the requeued PRB is always the last one issued from the list.
 
 Swap cap of a recompute
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -562,9 +611,10 @@ tdm_lll reduces a PRB with ``flags.recomputed`` set with the swap cap
 constant of tdm_lll. This covers the recompute itself and every PRB replayed behind it.
 Without it, a recompute of a PRB that needs many swaps could take longer than the
 recovery time allows, because one swap costs about 20 engine cycles and the descriptor
-allows up to 255 swaps. The replayed PRBs need the cap as well. Without it, a heavy PRB
-that the flush drops after most of its reduction starts again at the full cap behind the
-recompute, and it is late by the recompute plus the work it had already done.
+allows up to 255 swaps. The replayed PRBs need the cap as well. A heavy PRB that is
+still far from done when the recompute result arrives is replayed, and without the cap
+it would start again at the full cap behind the recompute, late by the recompute plus
+the work it had already done.
 
 When the cap of 16 ends the loop, the PRB is flagged capped and ``EV_LLL_CAP`` is raised
 exactly as for the descriptor's cap. When the descriptor's ``swap_cap`` is also above 16,
@@ -601,4 +651,37 @@ for two PRBs in a row and a third one later, for a PRB whose job ends while it i
 and after a parity flip injected into the buffer. Every test has a cycle watchdog. It
 checks that the entries load in PRB order, that every new entry commits once and in
 order, that the first result after each flush is the recompute, and that all three
-units go idle.
+units go idle. After every flush, the PRB whose entry had a word taken must not be
+replayed, and every PRB without a committed entry apart from it and the one after it
+must be replayed.
+
+Two tests measure the recovery on a 4-PRB 8x8 64QAM job whose last PRB needs 50 swaps at
+``swap_cap`` 255. The job runs once clean and then once per hit on the second-last PRB,
+and the figure is the delay that the hit adds to the commit of the last PRB. Both tests
+fail when a hit adds more than 2,000 cycles. The figures below were measured by
+``make test TESTS=recompute,recompute_heavy``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - hit on the second-last PRB
+     - last PRB
+     - cycles added
+   * - at 0.5 and 0.75 of the last PRB's reduction (``test_heavy_replay``)
+     - replayed
+     - 1,220 and 1,377
+   * - 380 cycles before the end of its reduction
+     - replayed
+     - 1,429
+   * - at 0.9 of its reduction and 4 cycles before its end
+     - kept
+     - 0 and 0
+   * - halfway through its entry write and 30 cycles before its commit
+       (``test_heavy_replay_writing``)
+     - kept
+     - 0 and 0
+
+A replayed PRB waits for the QR of the recompute, the reduction of the recompute and its
+own reduction at the recompute cap, one after the other, and then for its entry write.
+The worst case is therefore a hit just too early for the engine to finish the last PRB
+before the recompute result arrives.

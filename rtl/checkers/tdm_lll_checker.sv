@@ -28,6 +28,7 @@ module tdm_lll_checker
   input logic                                        flush,
   input logic                                        commit,
   input logic                                        keep,
+  input logic                                        engine_keep,
   input logic                                        held_valid,
   input logic                                        writer_busy
 );
@@ -162,9 +163,9 @@ module tdm_lll_checker
     !rst_n ##1 !rst_n |-> !(wr_valid && wr_ready))
   else $error("entry word taken during reset");
 
-  // A flush leaves nothing held, and the writer drops its entry in the next cycle unless it keeps it
+  // A flush leaves nothing held and the writer drops its entry in the next cycle, unless they are kept
   a_flush_empty : assert property (@(posedge clk) disable iff (!rst_n)
-    flush |=> !held_valid && !result_take)
+    flush && !engine_keep |=> !held_valid && !result_take)
   else $error("PRB still held after a flush");
 
   a_flush_drop : assert property (@(posedge clk) disable iff (!rst_n)
@@ -223,7 +224,8 @@ bind tdm_lll tdm_lll_checker u_lll_checker (
   .wr_drop       (state_wr.drop),
   .flush         (pre.flush),
   .commit        (pre.commit),
-  .keep          (pre.keep),
+  .keep          (writer_keep),
+  .engine_keep   (engine_keep),
   .held_valid    (held_valid),
   .writer_busy   (!writer_idle)
 );

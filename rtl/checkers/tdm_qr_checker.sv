@@ -24,6 +24,7 @@ module tdm_qr_checker
   input logic                  commit,
   input logic [     SEQ_W-1:0] commit_seq,
   input logic                  keep,
+  input logic                  requeue,
   input logic                  list_match,
   input logic                  list_keep,
   input logic [           2:0] list_count,
@@ -81,6 +82,10 @@ module tdm_qr_checker
   a_keep_known : assert property (@(posedge clk) disable iff (!rst_n)
     flush && keep |-> list_keep)
   else $error("flush keeps an entry that is not in the replay list");
+
+  a_requeue_issued : assert property (@(posedge clk) disable iff (!rst_n)
+    requeue |-> list_issued != '0)
+  else $error("tdm_lll hands back a PRB that was never issued");
 
   a_flush_recompute : assert property (@(posedge clk) disable iff (!rst_n)
     flush |-> recompute_valid && recompute_ready)
@@ -204,6 +209,7 @@ bind tdm_qr tdm_qr_checker u_qr_checker (
   .commit(pre.commit),
   .commit_seq(pre.commit_seq),
   .keep(pre.keep),
+  .requeue(pre.requeue),
   .list_match(list_match),
   .list_keep(list_keep),
   .list_count(list_count),

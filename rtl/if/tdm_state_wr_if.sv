@@ -10,6 +10,7 @@ interface tdm_state_wr_if;
   logic redo;
   logic drop;
   logic ready;
+  logic [$clog2(STATE_ENTRIES + 1)-1:0] free;
 
   modport writer(
     output valid,
@@ -18,7 +19,8 @@ interface tdm_state_wr_if;
     output commit,
     output redo,
     output drop,
-    input ready
+    input ready,
+    input free
   );
 
   modport buffer(
@@ -28,7 +30,8 @@ interface tdm_state_wr_if;
     input commit,
     input redo,
     input drop,
-    output ready
+    output ready,
+    output free
   );
 
 endinterface

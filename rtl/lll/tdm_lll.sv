@@ -14,6 +14,7 @@ module tdm_lll
   // A recomputed PRB, and every PRB replayed behind it, gets at most this many swaps, so that
   // a parity hit on a PRB that needs many swaps still recovers within the specification's limit
   localparam logic [CAP_W-1:0] RECOMPUTE_SWAP_CAP = CAP_W'(16);
+  localparam int unsigned FREE_W = $clog2(STATE_ENTRIES + 1);
 
   // Input PRB, kept for the writer while the engine works on it
   tdm_qr_state_t in_data;
@@ -47,6 +48,12 @@ module tdm_lll
   /* verilator lint_on UNUSEDSIGNAL */
   logic core_abandon;
   logic result_take;
+
+  // Engine PRB kept through a flush
+  logic engine_keep;
+  logic engine_kept;
+  logic engine_requeue;
+  logic recompute_waiting;
 
   // Writer
   logic writer_idle;
@@ -92,7 +99,27 @@ module tdm_lll
     end
   end
 
-  assign core_abandon = pre.flush || (held_valid && held_dead);
+  // Keep reducing the engine's PRB through a flush when the buffer has a slot for it after the
+  // writer's entry, which is then kept too. The recompute takes the engine from it if it is not
+  // done by the time the recompute result arrives, and tdm_qr then replays it.
+  assign engine_keep = held_valid && !held_dead && !held.info.recompute
+                    && (writer_idle ? (state_wr.free != '0)
+                                    : (writer_keep && state_wr.free > FREE_W'(1)));
+  assign recompute_waiting = qr_i.valid && in_data.info.recompute;
+  assign engine_requeue = engine_kept && held_valid && !held_dead && !core_done
+                       && recompute_waiting && !pre.flush;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      engine_kept <= 1'b0;
+    end else if (pre.flush) begin
+      engine_kept <= engine_keep;
+    end else if (result_take || core_abandon) begin
+      engine_kept <= 1'b0;
+    end
+  end
+
+  assign core_abandon = (pre.flush && !engine_keep) || (held_valid && held_dead) || engine_requeue;
   assign result_take = held_valid && core_done && writer_idle && !held_dead && !pre.flush;
 
   tdm_lll_core u_core (
@@ -173,7 +200,11 @@ module tdm_lll
 
   // Report new entries to tdm_qr as they commit, and the entry that a flush leaves alone
   assign pre.commit = writer_commit_now && !state_wr.redo;
-  assign pre.keep = writer_keep;
+  assign pre.keep = writer_keep || engine_keep;
+  assign pre.keep_seq = engine_keep ? held.info.job.seq : writer_seq;
+  assign pre.keep_prb = engine_keep ? held.info.prb : writer_prb;
+  assign pre.hold = engine_kept && held_valid && !core_done;
+  assign pre.requeue = engine_requeue;
   assign pre.commit_seq = writer_seq;
   assign pre.commit_prb = writer_prb;
 

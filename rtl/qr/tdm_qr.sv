@@ -169,13 +169,16 @@ module tdm_qr
   logic [NORM_W-1:0] norm_value;
   logic column_busy;
 
-  // Pick the next PRB, a recompute first, then the PRBs to redo, then new ones
+  // Pick the next PRB, a recompute first, then the PRBs to redo, then new ones. Only a recompute
+  // is taken while tdm_lll may still hand back the PRB that it kept reducing through a flush.
   assign take_recompute = recompute_i.valid && recompute_i.ready;
-  assign take_replay = rst_n && (state == ST_IDLE) && !recompute_i.valid && list_pending;
+  assign take_replay = rst_n && (state == ST_IDLE) && !recompute_i.valid && list_pending
+                       && !pre.hold;
   assign take_new = prb_i.valid && prb_i.ready;
   assign take = take_recompute || take_replay || take_new;
   assign recompute_i.ready = rst_n && (state == ST_IDLE);
-  assign prb_i.ready = rst_n && (state == ST_IDLE) && !recompute_i.valid && !list_pending && !list_full;
+  assign prb_i.ready = rst_n && (state == ST_IDLE) && !recompute_i.valid && !list_pending && !list_full
+                       && !pre.hold;
 
   always_comb begin
     if (take_recompute) begin
@@ -205,6 +208,9 @@ module tdm_qr
     .flush(pre.flush),
     .commit(pre.commit),
     .keep(pre.keep),
+    .keep_seq(pre.keep_seq),
+    .keep_prb(pre.keep_prb),
+    .requeue(pre.requeue),
     .commit_seq(pre.commit_seq),
     .commit_prb(pre.commit_prb),
     .ended(ctl.ended),

@@ -15,6 +15,9 @@ module tdm_qr_list
   input  logic                       flush,
   input  logic                       commit,
   input  logic                       keep,
+  input  logic [          SEQ_W-1:0] keep_seq,
+  input  logic [          PRB_W-1:0] keep_prb,
+  input  logic                       requeue,
   input  logic [          SEQ_W-1:0] commit_seq,
   input  logic [          PRB_W-1:0] commit_prb,
   input  logic [JOB_QUEUE_DEPTH-1:0] ended,
@@ -61,7 +64,7 @@ module tdm_qr_list
   // Leave the list on commit, or at the head once the job has ended
   always_comb begin
     logic [LIST_W-1:0] slot;
-    logic named;
+    logic issued_slot;
     list_pops = '0;
     list_match = 1'b0;
     list_keep = 1'b0;
@@ -71,13 +74,14 @@ module tdm_qr_list
     end
     for (int offset = LIST_DEPTH - 1; offset >= 0; offset--) begin
       slot = list_head + LIST_W'(offset);
-      named = LIST_COUNT_W'(offset) < list_issued && list_info[slot].job.seq == commit_seq
-              && list_info[slot].prb == commit_prb;
-      if (commit && named) begin
+      issued_slot = LIST_COUNT_W'(offset) < list_issued;
+      if (commit && issued_slot && list_info[slot].job.seq == commit_seq
+          && list_info[slot].prb == commit_prb) begin
         list_pops = LIST_COUNT_W'(offset + 1);
         list_match = 1'b1;
       end
-      if (keep && named) begin
+      if (keep && issued_slot && list_info[slot].job.seq == keep_seq
+          && list_info[slot].prb == keep_prb) begin
         list_kept = LIST_COUNT_W'(offset + 1);
         list_keep = 1'b1;
       end
@@ -101,13 +105,15 @@ module tdm_qr_list
       list_count <= list_count - list_pops + LIST_COUNT_W'(push);
 
       // A dead head may leave in the cycle it is taken again, so the take then counts for nothing.
-      // A flush replays every PRB after the entry that tdm_lll keeps writing.
+      // A flush replays every PRB after the youngest one that tdm_lll keeps. A PRB that tdm_lll
+      // hands back later is the last one issued, because nothing is taken in the meantime.
       if (flush && list_keep && list_kept > list_pops) begin
         list_issued <= list_kept - list_pops;
       end else if (flush || list_pops > list_issued) begin
         list_issued <= '0;
       end else begin
-        list_issued <= list_issued - list_pops + LIST_COUNT_W'(replay) + LIST_COUNT_W'(push);
+        list_issued <= list_issued - list_pops + LIST_COUNT_W'(replay) + LIST_COUNT_W'(push)
+                       - LIST_COUNT_W'(requeue);
       end
 
       for (int slot = 0; slot < LIST_DEPTH; slot++) begin

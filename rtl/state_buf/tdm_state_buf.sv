@@ -74,6 +74,7 @@ module tdm_state_buf
   // The reader owns the port in any cycle it reads, because its latency is fixed
   assign space = (count != COUNT_W'(STATE_ENTRIES));
   assign state_wr.ready = rst_n && !state_rd.rd_en && (state_wr.redo || space);
+  assign state_wr.free = COUNT_W'(STATE_ENTRIES) - count;
   assign write_fire = state_wr.valid && state_wr.ready;
   assign commit_fire = state_wr.commit && state_wr.ready;
   assign drop_fire = state_wr.drop;

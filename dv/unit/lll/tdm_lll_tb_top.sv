@@ -52,6 +52,7 @@ module tdm_lll_tb_top
   assign wr_redo = state_wr_link.redo;
   assign wr_drop = state_wr_link.drop;
   assign state_wr_link.ready = wr_ready;
+  assign state_wr_link.free = '0;
 
   assign pre_link.flush = flush;
   assign commit = pre_link.commit;

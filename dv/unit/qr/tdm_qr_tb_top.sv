@@ -67,6 +67,10 @@ module tdm_qr_tb_top
   assign sent = tdm_qr_state_t'(qr_link.data);
   assign pre.commit = auto_commit && qr_link.valid && qr_link.ready && !sent.info.recompute;
   assign pre.keep = 1'b0;
+  assign pre.keep_seq = '0;
+  assign pre.keep_prb = '0;
+  assign pre.hold = 1'b0;
+  assign pre.requeue = 1'b0;
   assign pre.commit_seq = sent.info.job.seq;
   assign pre.commit_prb = sent.info.prb;
   assign flush = pre.flush;

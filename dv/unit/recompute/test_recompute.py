@@ -152,7 +152,7 @@ class Bench:
         self.qr_sent = []
         self.flushes = []
         self.replayed = set()
-        self.kept = set()
+        self.replay_starts = {}
         self.lll_starts = {}
         self.commit_cycles = {}
         self.reducing_last = 0
@@ -281,6 +281,9 @@ class Bench:
             if expected is not None and not self.is_ended(expected):
                 assert recompute, f"PRB {prb} of job {seq} left tdm_qr ahead of the recompute"
             self.expect_recompute = None
+            if int(dut.qr_info.value) >> RECOMPUTED_BIT & 1 and not recompute:
+                self.replayed.add((seq, prb))
+                self.replay_starts.setdefault((seq, prb), []).append(self.cycle)
             self.qr_sent.append((seq, prb, recompute))
             self.lll_starts.setdefault((seq, prb), []).append(self.cycle)
 
@@ -304,15 +307,17 @@ class Bench:
                 self.commit_cycles[(seq, prb, int(dut.wr_redo.value))] = self.cycle
                 self.writing = {}
 
-        # Every PRB still without a committed entry after the flush cycle is replayed, apart from a
-        # new entry of which the buffer has taken a word
+        # PRBs still without a committed entry after the flush cycle, and the one that is kept
+        # because the buffer has taken a word of its entry
         if flushed:
             waiting = self.uncommitted()
-            kept = waiting[0] if waiting and self.writing and not self.writing_redo else None
-            if kept is not None:
-                self.kept.add(kept)
-            self.flushes[-1]["kept"] = kept
-            self.replayed.update(key for key in waiting if key != kept)
+            self.flushes[-1]["candidates"] = waiting
+            self.flushes[-1]["kept"] = (waiting[0] if waiting and self.writing and not self.writing_redo
+                                        else None)
+
+    def taken_after(self, key, cycle):
+        """Whether tdm_lll took the PRB from tdm_qr as a replay after the cycle."""
+        return any(start > cycle for start in self.replay_starts.get(key, []))
 
     def uncommitted(self):
         committed = {(seq, prb) for seq, prb, redo, _ in self.commits if not redo}
@@ -451,6 +456,22 @@ class Bench:
             assert recompute == int(key in recomputed), f"PRB {key}: recomputed {recompute}"
         log.info("%d entries loaded in order and equal to the model, %d of them recomputed",
                  len(keys), len(recomputed))
+
+        # A flush replays every PRB without a committed entry, apart from the one being written and
+        # the one after it, which tdm_lll may keep reducing
+        engine_kept = []
+        for record in self.flushes:
+            kept = record["kept"]
+            rest = [key for key in record["candidates"] if key != kept]
+            if kept is not None:
+                assert not self.taken_after(kept, record["cycle"]), f"PRB {kept} replayed while kept"
+            if rest and not self.is_ended(rest[0][0]) and not self.taken_after(rest[0], record["cycle"]):
+                engine_kept.append(rest[0])
+            for key in rest[1:]:
+                assert self.is_ended(key[0]) or self.taken_after(key, record["cycle"]), \
+                    f"PRB {key} not replayed after the flush in cycle {record['cycle']}"
+        log.info("entries kept by the writer %s, PRBs kept in the engine %s",
+                 [record["kept"] for record in self.flushes if record["kept"]], engine_kept)
 
         # New entries commit once each, in order, and redo entries only for recomputes
         order = {item.key: index for index, item in enumerate(self.sent)}
@@ -687,8 +708,9 @@ async def heavy_replay(dut, seed, points):
         await bench.wait_loaded(everything, 80000)
         first = bench.lll_starts[last.key][0]
         requested = bench.requests[-1][1] - first
-        fate = "kept" if last.key in bench.kept else "replayed" if last.key in bench.replayed else None
-        assert fate, f"a hit {requested} cycles in came after the last PRB committed"
+        flushed = bench.flushes[-1]
+        assert last.key in flushed["candidates"], f"a hit {requested} cycles in came after the last PRB committed"
+        fate = "replayed" if bench.taken_after(last.key, flushed["cycle"]) else "kept"
         added = bench.commit_cycles[(seq, last.prb, 0)] - first - clean
         results.append((requested, added, fate))
         dut._log.info("hit %d cycles after the last PRB was taken, last PRB %s: %d cycles added",
@@ -702,12 +724,12 @@ async def heavy_replay(dut, seed, points):
 @cocotb.test(timeout_time=600, timeout_unit="us")
 async def test_heavy_replay(dut):
     """A hit on the second-last PRB while the heavy last PRB is in the engine. The last PRB is
-    replayed with the recompute cap, and the delay that the hit adds to it is measured."""
+    replayed with the recompute cap unless it finishes before the recompute result, and the delay
+    that the hit adds to it is measured."""
     points = [lambda engine, clean, share=share: int(share * engine) for share in (0.5, 0.75, 0.9)]
-    points.append(lambda engine, clean: engine - 4)
+    points += [lambda engine, clean: engine - 380, lambda engine, clean: engine - 4]
     results = await heavy_replay(dut, 707, points)
-    assert all(fate == "replayed" for _, _, fate in results), f"the last PRB was not replayed: {results}"
     worst = max(added for _, added, _ in results)
-    dut._log.info("worst delay added by a hit while the replayed PRB is in the engine: %d cycles",
+    dut._log.info("worst delay added by a hit while the last PRB is in the engine: %d cycles",
                   worst)
     assert worst <= 2000, f"a parity hit added {worst} cycles"
