@@ -14,11 +14,7 @@ followed by a colon and the reason, as a bullet at the start of a line::
 
     * ``qr_basic.test_rank_deficient``: the pivot floor is not applied yet
 
-* ``recompute_heavy``: a parity hit on the second-last PRB while the entry of the heavy last
-  PRB is being written adds 2,257 cycles to that PRB, above the recovery limit of 2,000.
-  The flush drops the entry after the reduction has finished, so the recompute, the replay
-  at the cap of 16 and the rewrite of the entry all come on top. A hit while the PRB is
-  still in the engine adds at most 1,809 cycles (``recompute``).
+There are no failing tests.
 
 Missed targets and missing features
 -----------------------------------
@@ -37,12 +33,11 @@ Missed targets and missing features
   QRM-MLD in 2,304,000 bits. The errors fall in 4 REs of 2 ill-conditioned channel draws and
   come from the fixed-point arithmetic. At the other five points neither detector erred, so
   the ratio is not resolved there, and the model document gives the resulting bounds.
-* Recovery after a state-buffer parity hit can exceed 2,000 cycles when the hit comes while
-  the entry of a PRB that needs many LLL swaps is being written (``recompute_heavy``, 2,257
-  cycles added). At the top level, a hit on a 67-swap PRB adds 1,569 cycles
-  (``top_parity_heavy``), a capped recompute that erases it adds at most 1,635 cycles
-  (``top_capped_erase``), and the replay of such a PRB behind a recompute adds 51 cycles
-  (``top_replay_delay``).
+* Recovery after a state-buffer parity hit on a PRB that needs many LLL swaps is measured
+  only in the cases of ``top_parity_state``, ``top_parity_heavy``, ``top_replay_delay``,
+  ``recompute`` and ``recompute_heavy`` (design review CR-08), where it stays within 2,000
+  cycles. A hit while the state buffer has fewer free entries than tdm_lll needs drops the
+  PRB in the LLL engine however close it is to done, and no test measures that case.
 * Formal: the proofs of the whole search pipeline are bounded (depth 16 for order, 24 for
   progress, on 2 levels and ``M`` = 2), and the pipeline progress proof covers only tokens
   that need no search. The stage, context queue and tdm_out proofs are unbounded. The stage
@@ -61,6 +56,8 @@ Weaknesses found by review or probes
   PRB with diagonals near the pivot floor needs a second one, so its reduced basis is not
   size reduced to one half. tdm_lll flags such a PRB as ``residual``, and the LLL checker
   leaves it out of the one-half rule.
+* The flush rule by which tdm_lll keeps the entry being written and the PRB in its engine
+  has not had the design review that a change of the architecture gets.
 * py3gpp's demodulator covers QPSK and 16QAM only, so the LLR signs of 64QAM and 256QAM are
   checked against the bit-true model alone.
 * The search unit still holds state that its job does not need. The enumerator keeps a copy

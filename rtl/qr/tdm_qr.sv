@@ -112,6 +112,7 @@ module tdm_qr
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic list_match;
+  logic list_keep;
   logic [LIST_COUNT_W-1:0] list_count;
   logic [LIST_COUNT_W-1:0] list_issued;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -168,13 +169,16 @@ module tdm_qr
   logic [NORM_W-1:0] norm_value;
   logic column_busy;
 
-  // Pick the next PRB, a recompute first, then the PRBs to redo, then new ones
+  // Pick the next PRB, a recompute first, then the PRBs to redo, then new ones. Only a recompute
+  // is taken while tdm_lll may still hand back the PRB that it kept reducing through a flush.
   assign take_recompute = recompute_i.valid && recompute_i.ready;
-  assign take_replay = rst_n && (state == ST_IDLE) && !recompute_i.valid && list_pending;
+  assign take_replay = rst_n && (state == ST_IDLE) && !recompute_i.valid && list_pending
+                       && !pre.hold;
   assign take_new = prb_i.valid && prb_i.ready;
   assign take = take_recompute || take_replay || take_new;
   assign recompute_i.ready = rst_n && (state == ST_IDLE);
-  assign prb_i.ready = rst_n && (state == ST_IDLE) && !recompute_i.valid && !list_pending && !list_full;
+  assign prb_i.ready = rst_n && (state == ST_IDLE) && !recompute_i.valid && !list_pending && !list_full
+                       && !pre.hold;
 
   always_comb begin
     if (take_recompute) begin
@@ -188,7 +192,8 @@ module tdm_qr
 
   assign taken_dead = ctl.ended[taken.job.seq] || (take_replay && list_dead);
 
-  // A recompute drops every result that has no state slot yet, here and in tdm_lll
+  // A recompute drops every result that has no state slot yet, here and in tdm_lll, apart from
+  // an entry that tdm_lll has started to write
   assign pre.flush = take_recompute;
   assign list_push = take_new && !ctl.ended[prb_data.job.seq];
 
@@ -202,6 +207,10 @@ module tdm_qr
     .replay(take_replay),
     .flush(pre.flush),
     .commit(pre.commit),
+    .keep(pre.keep),
+    .keep_seq(pre.keep_seq),
+    .keep_prb(pre.keep_prb),
+    .requeue(pre.requeue),
     .commit_seq(pre.commit_seq),
     .commit_prb(pre.commit_prb),
     .ended(ctl.ended),
@@ -210,6 +219,7 @@ module tdm_qr
     .pending(list_pending),
     .full(list_full),
     .match(list_match),
+    .keep_match(list_keep),
     .count(list_count),
     .issued(list_issued)
   );

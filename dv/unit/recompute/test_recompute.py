@@ -152,11 +152,13 @@ class Bench:
         self.qr_sent = []
         self.flushes = []
         self.replayed = set()
+        self.replay_starts = {}
         self.lll_starts = {}
         self.commit_cycles = {}
         self.reducing_last = 0
         self.expect_recompute = None
         self.writing = {}
+        self.writing_redo = False
         self.commits = []
         self.drops = 0
 
@@ -259,7 +261,8 @@ class Bench:
         dut = self.dut
 
         # Flushes, with what each one found
-        if int(dut.flush.value):
+        flushed = int(dut.flush.value)
+        if flushed:
             self.flushes.append({
                 "cycle": self.cycle,
                 "waiting": int(dut.qr_valid.value) and not int(dut.qr_ready.value),
@@ -278,6 +281,9 @@ class Bench:
             if expected is not None and not self.is_ended(expected):
                 assert recompute, f"PRB {prb} of job {seq} left tdm_qr ahead of the recompute"
             self.expect_recompute = None
+            if int(dut.qr_info.value) >> RECOMPUTED_BIT & 1 and not recompute:
+                self.replayed.add((seq, prb))
+                self.replay_starts.setdefault((seq, prb), []).append(self.cycle)
             self.qr_sent.append((seq, prb, recompute))
             self.lll_starts.setdefault((seq, prb), []).append(self.cycle)
 
@@ -292,6 +298,7 @@ class Bench:
             address = int(dut.wr_addr.value)
             assert address not in self.writing, f"entry word {address} written twice"
             self.writing[address] = int(dut.wr_data.value)
+            self.writing_redo = bool(int(dut.wr_redo.value))
             if int(dut.wr_commit.value):
                 words = [self.writing.get(index, 0) for index in range(STATE_WORDS)]
                 assert len(self.writing) == STATE_WORDS, f"commit after {len(self.writing)} words"
@@ -300,9 +307,17 @@ class Bench:
                 self.commit_cycles[(seq, prb, int(dut.wr_redo.value))] = self.cycle
                 self.writing = {}
 
-        # Every PRB still without a committed entry after the flush cycle is replayed
-        if int(dut.flush.value):
-            self.replayed.update(self.uncommitted())
+        # PRBs still without a committed entry after the flush cycle, and the one that is kept
+        # because the buffer has taken a word of its entry
+        if flushed:
+            waiting = self.uncommitted()
+            self.flushes[-1]["candidates"] = waiting
+            self.flushes[-1]["kept"] = (waiting[0] if waiting and self.writing and not self.writing_redo
+                                        else None)
+
+    def taken_after(self, key, cycle):
+        """Whether tdm_lll took the PRB from tdm_qr as a replay after the cycle."""
+        return any(start > cycle for start in self.replay_starts.get(key, []))
 
     def uncommitted(self):
         committed = {(seq, prb) for seq, prb, redo, _ in self.commits if not redo}
@@ -441,6 +456,22 @@ class Bench:
             assert recompute == int(key in recomputed), f"PRB {key}: recomputed {recompute}"
         log.info("%d entries loaded in order and equal to the model, %d of them recomputed",
                  len(keys), len(recomputed))
+
+        # A flush replays every PRB without a committed entry, apart from the one being written and
+        # the one after it, which tdm_lll may keep reducing
+        engine_kept = []
+        for record in self.flushes:
+            kept = record["kept"]
+            rest = [key for key in record["candidates"] if key != kept]
+            if kept is not None:
+                assert not self.taken_after(kept, record["cycle"]), f"PRB {kept} replayed while kept"
+            if rest and not self.is_ended(rest[0][0]) and not self.taken_after(rest[0], record["cycle"]):
+                engine_kept.append(rest[0])
+            for key in rest[1:]:
+                assert self.is_ended(key[0]) or self.taken_after(key, record["cycle"]), \
+                    f"PRB {key} not replayed after the flush in cycle {record['cycle']}"
+        log.info("entries kept by the writer %s, PRBs kept in the engine %s",
+                 [record["kept"] for record in self.flushes if record["kept"]], engine_kept)
 
         # New entries commit once each, in order, and redo entries only for recomputes
         order = {item.key: index for index, item in enumerate(self.sent)}
@@ -629,7 +660,8 @@ async def heavy_replay(dut, seed, points):
     """Runs a job whose last PRB is heavy once clean, then once per point with a hit on the
     second-last PRB. A point is a function of the last PRB's clean engine and commit times
     that gives the cycle, counted from when tdm_lll took that PRB, at which the hit is
-    requested. Returns the requested offsets and the delays added to the last PRB."""
+    requested. Returns the requested offset, the delay added to the last PRB and whether the
+    flush replayed the last PRB or kept its entry, for every point."""
     bench = Bench(dut, seed=seed)
     await bench.start()
     model_job = make_job(seq=0, tag=0)
@@ -676,10 +708,13 @@ async def heavy_replay(dut, seed, points):
         await bench.wait_loaded(everything, 80000)
         first = bench.lll_starts[last.key][0]
         requested = bench.requests[-1][1] - first
-        assert last.key in bench.replayed, f"a hit {requested} cycles in did not drop the last PRB"
+        flushed = bench.flushes[-1]
+        assert last.key in flushed["candidates"], f"a hit {requested} cycles in came after the last PRB committed"
+        fate = "replayed" if bench.taken_after(last.key, flushed["cycle"]) else "kept"
         added = bench.commit_cycles[(seq, last.prb, 0)] - first - clean
-        results.append((requested, added))
-        dut._log.info("hit %d cycles after the last PRB was taken: %d cycles added", requested, added)
+        results.append((requested, added, fate))
+        dut._log.info("hit %d cycles after the last PRB was taken, last PRB %s: %d cycles added",
+                      requested, fate, added)
 
     bench.check(everything, hit_keys)
     await bench.check_idle()
@@ -689,11 +724,12 @@ async def heavy_replay(dut, seed, points):
 @cocotb.test(timeout_time=600, timeout_unit="us")
 async def test_heavy_replay(dut):
     """A hit on the second-last PRB while the heavy last PRB is in the engine. The last PRB is
-    replayed with the recompute cap, and the delay that the hit adds to it is measured."""
+    replayed with the recompute cap unless it finishes before the recompute result, and the delay
+    that the hit adds to it is measured."""
     points = [lambda engine, clean, share=share: int(share * engine) for share in (0.5, 0.75, 0.9)]
-    points.append(lambda engine, clean: engine - 4)
+    points += [lambda engine, clean: engine - 380, lambda engine, clean: engine - 4]
     results = await heavy_replay(dut, 707, points)
-    worst = max(added for _, added in results)
-    dut._log.info("worst delay added by a hit while the replayed PRB is in the engine: %d cycles",
+    worst = max(added for _, added, _ in results)
+    dut._log.info("worst delay added by a hit while the last PRB is in the engine: %d cycles",
                   worst)
     assert worst <= 2000, f"a parity hit added {worst} cycles"
