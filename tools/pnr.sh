@@ -8,7 +8,7 @@ out=""
 config=""
 sdc=""
 cores=4
-threads=2
+threads=""
 utilization=40
 density=0.6
 aspect=1
@@ -39,6 +39,7 @@ done
 [[ -n "${FLOW_HOME:-}" && -d "$FLOW_HOME/platforms/asap7" ]] \
   || { echo "layout: no flow scripts, set FLOW_HOME" >&2; exit 1; }
 platform="$FLOW_HOME/platforms/asap7"
+threads="${threads:-$cores}"
 library_dir="$platform/lib/NLDM"
 
 start=$SECONDS
