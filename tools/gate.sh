@@ -9,6 +9,7 @@ module=""
 pythonpath=""
 reset_tb=""
 seed=1
+filter=""
 while [[ $# -gt 0 ]]; do
   case "$1" in
     --top) top="$2"; shift 2 ;;
@@ -18,6 +19,7 @@ while [[ $# -gt 0 ]]; do
     --pythonpath) pythonpath="$2"; shift 2 ;;
     --reset-tb) reset_tb="$2"; shift 2 ;;
     --seed) seed="$2"; shift 2 ;;
+    --filter) filter="$2"; shift 2 ;;
     --) shift; break ;;
     *) echo "gate.sh: unknown option $1" >&2; exit 2 ;;
   esac
@@ -33,11 +35,12 @@ mkdir -p "$out"
 status=0
 
 # Unit test on the netlist, judged by its results file
-echo "gate: $top test $module on the netlist"
+echo "gate: $top test $module${filter:+ ($filter)} on the netlist"
 results="$out/results.xml"
-COCOTB_TEST_MODULES="$module" COCOTB_RESULTS_FILE="$results" COCOTB_RANDOM_SEED="$seed" \
-  TDM_BUILD_DIR="$out" PYTHONPATH="$pythonpath${PYTHONPATH:+:$PYTHONPATH}" \
-  tools/sim.sh --top "$top" --cocotb --seed "$seed" -- -nospecify "$@" "${cell_models[@]}" "$netlist" \
+test_env=(COCOTB_TEST_MODULES="$module" COCOTB_RESULTS_FILE="$results" COCOTB_RANDOM_SEED="$seed"
+  TDM_BUILD_DIR="$out" PYTHONPATH="$pythonpath${PYTHONPATH:+:$PYTHONPATH}")
+[[ -n "$filter" ]] && test_env+=(COCOTB_TEST_FILTER="$filter")
+env "${test_env[@]}" tools/sim.sh --top "$top" --cocotb --seed "$seed" -- -nospecify "$@" "${cell_models[@]}" "$netlist" \
   >"$out/test.log" 2>&1 || status=1
 if [[ ! -f "$results" ]]; then
   tail -n 20 "$out/test.log"
