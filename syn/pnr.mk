@@ -72,13 +72,23 @@ $(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rule,$(unit))))
 
 # Gate-level runs of the synthesized netlists that fit the simulator
 PNR_GATE := tools/gate.sh
-PNR_GATE_UNITS ?= out ctl
+PNR_GATE_UNITS ?= out ctl ingest state_buf
 PNR_GATE_PATH_out := dv/unit/out:dv/unit/ctl
 PNR_GATE_PATH_ctl := dv/unit/ctl
+PNR_GATE_PATH_ingest := dv/unit/ingest
+PNR_GATE_PATH_state_buf := dv/unit/state_buf
+
+# Cases run on the netlist and the macro models, where the unit has them. The header copy case of the
+# state buffer reads storage inside the unit, which the netlist no longer has.
+PNR_GATE_FILTER_ingest := test_normal_jobs|test_channel_runs_ahead
+PNR_GATE_FILTER_state_buf := test_random_traffic|test_read_pressure|test_slow_reader|test_abort
+PNR_GATE_MODELS_ingest := $(MACRO_MODELS)
+PNR_GATE_MODELS_state_buf := $(MACRO_MODELS)
 
 pnr_gate_command = nice $(PNR_GATE) --top $(PNR_TOP_$(1)) --netlist $(PNR_BUILD)/$(1)/syn/$(PNR_TOP_$(1)).v \
   --out $(PNR_BUILD)/$(1)/gate --module test_$(1) --pythonpath $(PNR_GATE_PATH_$(1)) \
-  --reset-tb dv/unit/$(1)/tdm_$(1)_gate_reset_tb.sv -- rtl/pkg/tdm_pkg.sv
+  --reset-tb dv/unit/$(1)/tdm_$(1)_gate_reset_tb.sv $(if $(PNR_GATE_FILTER_$(1)),--filter '$(PNR_GATE_FILTER_$(1))') \
+  -- rtl/pkg/tdm_pkg.sv $(PNR_GATE_MODELS_$(1))
 
 .PHONY: pnr-gate $(addprefix pnr-gate-,$(PNR_GATE_UNITS))
 
