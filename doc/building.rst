@@ -48,7 +48,8 @@ Targets
      - Prints the figures of the layouts in ``build/pnr/``.
    * - ``make pnr-gate``
      - Runs the unit test and a reset from unknown register values on the synthesized netlists of
-       ``tdm_out`` and ``tdm_ctl``, which ``make pnr`` writes. Not part of ``make ci``.
+       ``tdm_out``, ``tdm_ctl``, ``tdm_ingest`` and ``tdm_state_buf``, which ``make pnr`` writes. Not part
+       of ``make ci``.
    * - ``make throughput``
      - Runs the throughput target job through ``tdm_top``. Not part of ``make ci``.
    * - ``make accuracy``
@@ -79,7 +80,7 @@ These variables change a run:
      - ``*``
      - comma-separated name patterns of the tests to run, for example ``make test TESTS='qr_*'``
    * - ``PNR_UNITS``
-     - ``out ctl ingest state_buf search_expand``
+     - every instance of the layout section of the implementation document
      - the units and sub-units that ``make pnr`` lays out
    * - ``PNR_CORES``
      - ``4``

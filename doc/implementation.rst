@@ -322,10 +322,4 @@ RTL by their units, and the clock is never relaxed for them.
 ``tdm_out`` and ``tdm_state_buf`` meet the clock in this run. ``tdm_out`` missed it by 69.5 ps in the
 earlier run, on the byte and keep masks of the last beat (from ``u_input.out_data`` to ``cur_last_keep``).
 
-Layout
-------
-
-The layout (``make pnr``) is not part of the flow yet. The figures above come from synthesis alone, and
-the clock is signed off only after placement, routing and timing at the slow and fast corners. With 2.8
-million cells the design is far past the 40,000 cells up to which a block is laid out whole, so the layout
-will be done unit by unit or at reduced size.
+.. include:: layout.rst

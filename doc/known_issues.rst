@@ -26,9 +26,16 @@ Missed targets and missing features
   tdm_llr, and the variable rounding shift of the LLL size reduction. Every failing path is
   listed in the implementation document, section "Failing paths". None has been pipelined
   yet.
-* Layout: ``make pnr``, the equivalence check of a routed netlist, and the gate-level test
-  of the synthesized netlist from an unknown state are not built. At 2.8 million cells the
-  design must be laid out unit by unit or at a reduced size.
+* Layout: the parts of the large units that are past 40,000 cells are not laid out
+  (``tdm_qr_column``, ``tdm_lll_sr``, ``tdm_lll_rot``, ``tdm_search_rotate``, and every part of
+  ``tdm_llr``), because no parameter of theirs brings them under the limit without narrowing
+  the multipliers that decide the clock. The instances that ``make pnr`` lays out all meet
+  their goals.
+* Gate-level reset: the reset check of ``make pnr-gate`` fails on the ``tdm_ingest`` netlist.
+  The channel read parity flag ``chan_perr`` stays unknown after a reset from unknown values
+  until the first channel read, because ``tdm_ingest_chbuf`` registers it without a reset.
+  The flag is read only with ``chan_rvalid``, which is known, but the check requires every
+  control output to be known.
 * Accuracy: the ratio against QRM-MLD is not resolved at any of the six sweep points,
   because neither detector made an error in the 256,000 to 1,536,000 bits per point that
   ``make accuracy`` runs. About 10^8 bits per point would be needed for 100 errors, which

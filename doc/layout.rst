@@ -33,8 +33,8 @@ list, one at a time, and print the figures with:
    make pnr
 
 ``make pnr-<unit>`` lays out one unit, and ``make pnr-report`` prints the figures of the layouts that are
-already in ``build/pnr/``. ``PNR_UNITS`` selects the units (``out ctl ingest state_buf search_expand`` by
-default) and ``PNR_CORES`` the cores of the flow (4 by default). A layout of a unit does the following:
+already in ``build/pnr/``. ``PNR_UNITS`` selects the instances (by default all eleven of the table
+below) and ``PNR_CORES`` the cores of each layout (4 by default). A layout of a unit does the following:
 
 #. It synthesizes the unit as ``make synth`` does, and also keeps the synthesis stages that guide the
    equivalence check.
@@ -148,7 +148,8 @@ multipliers that decide the clock.
 
 The LLR unit therefore has no multiplier-bearing sub-unit under the limit, and none of its parts is laid
 out. Its bank (``tdm_llr_bank``, 22,418 cells) holds no multiplier, and it is not laid out either.
-The cell counts above are those of synthesis of each sub-unit as its own top, with ``syn/tdm_top.sdc``.
+The cell counts above are those of synthesis of each sub-unit as its own top, with ``syn/tdm_top.sdc``,
+and they were the same at the commit of the results below.
 
 Settings
 ~~~~~~~~
@@ -192,23 +193,46 @@ of the data inputs (333 ps maximum, 33 ps minimum).
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-``make pnr-gate`` runs the synthesized netlists of ``tdm_out`` and ``tdm_ctl``, which ``make pnr`` leaves
-in ``build/pnr/<unit>/syn/``, in the simulator with the platform's cell models and without timing. The
-netlist of the whole design is far too large to simulate, and these two units are the ones whose unit
-tests need no macro models. For each unit it runs two checks:
+``make pnr-gate`` runs the synthesized netlists of ``tdm_out``, ``tdm_ctl``, ``tdm_ingest`` and
+``tdm_state_buf``, which ``make pnr`` leaves in ``build/pnr/<unit>/syn/``, in the simulator with the
+platform's cell models and without timing. The fakeram macros of ``tdm_ingest`` and ``tdm_state_buf`` run
+on the macro models of the RTL build. The netlist of the whole design is far too large to simulate, and
+the sub-units are not run. Only ``tdm_rsqrt`` has a unit test of its own, and that test runs a
+``TAG_W`` of 4, where the laid-out instance has 1. For each unit it runs two checks:
 
-#. The unit test (``test_out`` or ``test_ctl``) on the netlist, with every expected value from the model
-   or the register rules as in the RTL run.
-#. A reset from unknown values (``dv/unit/<unit>/tdm_<unit>_gate_reset_tb.sv``). Every register starts
-   unknown, the reset is held for 8 cycles, and on each of the 16 cycles after it every control output
-   must be known: the valid, ready and last outputs of the streams, ``irq``, the AXI4-Lite valid, ready and
-   response outputs, and the abort, inject, ended and queue outputs of ``tdm_ctl``.
+#. The unit test on the netlist, with every expected value from the model or the register rules as in the
+   RTL run. ``tdm_out`` and ``tdm_ctl`` run every case of ``test_out`` and ``test_ctl``. ``tdm_ingest`` runs
+   the cases of ``ingest_normal`` (``test_normal_jobs`` and ``test_channel_runs_ahead``). ``tdm_state_buf``
+   runs every case of ``test_state_buf`` but ``test_header_copy``, which reads the storage and the header
+   copy inside the unit, and the netlist has neither by that name.
+#. A reset from unknown values (``dv/unit/<unit>/tdm_<unit>_gate_reset_tb.sv``). Every register and every
+   macro word starts unknown, the reset is held for 8 cycles with every input idle, and on each of the 16
+   cycles after it every control output must be known.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Control outputs checked after reset
+   * - ``tdm_out``
+     - ``llr_ready``, ``m_axis_llr_tvalid``, ``m_axis_llr_tlast``, ``record_valid``, ``busy``,
+       ``re_done``, ``event_hit``
+   * - ``tdm_ctl``
+     - the AXI4-Lite ready, valid and response outputs, ``irq``, ``job_valid``, ``record_ready``,
+       ``abort_pulse``, ``inject``, ``ended``, ``queue_valid``
+   * - ``tdm_ingest``
+     - ``s_axis_ch_tready``, ``s_axis_re_tready``, ``job_ready``, ``prb_valid``, ``chan_gnt``,
+       ``chan_rvalid``, ``chan_perr``, ``free_ready``, ``re_valid``, ``event_hit``, ``busy``, ``prb_done``
+   * - ``tdm_state_buf``
+     - ``wr_ready``, ``rd_avail``, ``rd_rvalid``, ``rd_perr``, ``rd_repaired``, ``busy``
 
 Results
 ~~~~~~~
 
-The figures below were measured by ``make pnr`` at commit ``04041b2``, with 4 cores for each layout on a
-shared machine. Cells and area leave out fill and tap cells and include the macros. Slack is in ps.
+The figures below were measured by ``make pnr-<unit>`` for every instance at commit ``37b9503``, with 1 or
+2 cores a layout and 3 in all, on a shared machine. ``make pnr-report`` then read them and exited with 0. Cells and area leave out fill and tap cells and include the macros. Slack is in
+ps, and the time covers synthesis, the flow and the equivalence check.
 
 .. list-table::
    :header-rows: 1
@@ -237,7 +261,7 @@ shared machine. Cells and area leave out fill and tap cells and include the macr
      - 0
      - 0
      - proved
-     - 186
+     - 206
    * - ``ctl``
      - 27,164
      - 3,647.5
@@ -249,7 +273,7 @@ shared machine. Cells and area leave out fill and tap cells and include the macr
      - 0
      - 0
      - proved
-     - 438
+     - 209
    * - ``ingest``
      - 35,239
      - 9,024.9
@@ -261,41 +285,147 @@ shared machine. Cells and area leave out fill and tap cells and include the macr
      - 0
      - 0
      - proved
-     - 636
+     - 345
    * - ``state_buf``
-     - 652
-     - 3,455.8
-     - 20.2
-     - 724.4
-     - 82.4
-     - 872.9
-     - 28.5
+     - 4,626
+     - 4,060.4
+     - 20.3
+     - 659.7
+     - 41.5
+     - 899.1
+     - 23.6
      - 0
      - 0
      - proved
-     - 248
+     - 126
+   * - ``qr_scale``
+     - 39,762
+     - 5,176.6
+     - 45.4
+     - 100.6
+     - 51.5
+     - 722.3
+     - 15.0
+     - 0
+     - 0
+     - proved
+     - 525
+   * - ``qr_noise``
+     - 3,559
+     - 468.8
+     - 43.6
+     - 138.8
+     - 31.0
+     - 762.2
+     - 24.9
+     - 0
+     - 0
+     - proved
+     - 146
+   * - ``rsqrt``
+     - 5,163
+     - 720.6
+     - 42.6
+     - 132.6
+     - 53.2
+     - 926.1
+     - 23.1
+     - 0
+     - 0
+     - proved
+     - 172
+   * - ``lll_lovasz``
+     - 6,100
+     - 797.5
+     - 44.3
+     - 117.8
+     - 22.6
+     - 723.1
+     - 18.0
+     - 0
+     - 0
+     - proved
+     - 186
    * - ``search_expand``
-     - 22,179
-     - 2,985.0
-     - 46.0
-     - 125.2
-     - 47.7
-     - 915.1
-     - 16.4
+     - 25,638
+     - 3,736.6
+     - 45.3
+     - 99.9
+     - 46.4
+     - 905.6
+     - 17.6
      - 0
      - 0
      - proved
-     - 349
+     - 207
+   * - ``search_centre``
+     - 27,940
+     - 3,998.2
+     - 45.5
+     - 113.4
+     - 48.2
+     - 921.9
+     - 20.9
+     - 0
+     - 0
+     - proved
+     - 276
+   * - ``search_count``
+     - 11,525
+     - 1,597.3
+     - 44.7
+     - 105.4
+     - 36.7
+     - 917.3
+     - 15.0
+     - 0
+     - 0
+     - proved
+     - 202
 
-Every instance meets every goal. The time covers synthesis, the flow and the equivalence check.
-The equivalence check compares the routed netlist with free registers, because the flow keeps every
-register but adds and resizes buffers, and it does not judge clock-domain crossings, of which the design
-has none.
+Every instance meets every goal at its first attempt, so no setting was changed for a second one. The equivalence check compares the routed netlist with free registers, because the
+flow keeps every register but adds and resizes buffers. It does not judge clock-domain crossings, of which
+the design has none.
 
-``make pnr-gate`` passed on both netlists at the same commit: all 8 cases of ``test_out`` and all 11 of
-``test_ctl``, and no control output unknown after reset. Before the reset of ``m_axis_llr_tlast`` was
-added, the reset check found that output unknown after reset.
+A sub-unit laid out on its own sees its ports with the budgets of the constraints (333 ps of input and
+output delay), not with the logic that drives them inside its unit. Its figures therefore say nothing about
+a path that crosses its boundary in the whole design, such as the multiplies whose operands are selected in
+the same cycle, which are listed under the failing paths of synthesis. Nor do they say anything about the
+other parts of its unit.
 
-The large units are not laid out whole, and the figures of the sub-unit say nothing about the other
-parts of its unit. These figures must be measured again once the designs of ``tdm_qr``, ``tdm_lll``,
-``tdm_search`` and ``tdm_llr`` settle, with further sub-units added to ``PNR_UNITS``.
+``make pnr-gate`` ran on the four unit netlists at the same commit, with these results:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Unit
+     - Unit test on the netlist
+     - Reset from unknown values
+   * - ``tdm_out``
+     - all 8 cases of ``test_out`` pass
+     - every control output known
+   * - ``tdm_ctl``
+     - all 11 cases of ``test_ctl`` pass
+     - every control output known
+   * - ``tdm_ingest``
+     - both cases of ``ingest_normal`` pass
+     - fails, ``chan_perr`` unknown on all 16 cycles
+   * - ``tdm_state_buf``
+     - the 4 cases run pass
+     - every control output known
+
+The channel buffer of ``tdm_ingest`` registers ``chan_perr`` only when a read returns and never clears it in
+reset, so the flag stays unknown until the first channel read. Its reader looks at it only together with
+``chan_rvalid``, which is known, so no unknown value reaches the data path, but the flag misses the rule that
+every control output is known after reset. Clearing that register in reset would remove the miss. Before
+the reset of ``m_axis_llr_tlast`` was added, the same check found that output of ``tdm_out`` unknown.
+
+What is not met
+~~~~~~~~~~~~~~~
+
+* The reset check of the ``tdm_ingest`` netlist fails on ``chan_perr``, as described above.
+* The parts of the large units that are past 40,000 cells are not laid out: ``tdm_qr_column``,
+  ``tdm_lll_sr``, ``tdm_lll_rot``, ``tdm_search_rotate`` and every part of ``tdm_llr``.
+
+No laid-out instance missed a goal, so none is listed with a best figure.

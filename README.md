@@ -50,7 +50,21 @@ SoC it sits between the DMRS channel estimator and the LDPC decoder.
 | recovery after a framing error or a buffer parity hit | at most 573 cycles added (state buffer parity) | 2,000 | `make test` |
 | line and branch coverage of the RTL | 98.1 % and 97.9 % | 90 % | `make coverage` |
 | mutants killed, proved equivalent or waived | 30 of 30 (1 proved, 2 waived) | 30, at most 2 waived | `make mutants` |
+| layout of the 11 unit and sub-unit instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 99.9 ps, worst hold slack 15.0 ps, every routed netlist proved equal to its RTL | no negative slack, 0, 0, proved | `make pnr` |
+| synthesized unit netlists: unit test, and reset from unknown values | unit tests pass on all four netlists (`tdm_out`, `tdm_ctl`, `tdm_ingest`, `tdm_state_buf`), and the reset check passes on three and fails on `tdm_ingest` (`chan_perr` unknown) | pass | `make pnr-gate` |
 | clock at the ASAP7 slow corner | missed: worst setup slack -422.4 ps before layout, -28.6 ps by the layout estimate of synthesis | 1.667 ns | `make synth` |
+
+The design is laid out unit by unit, because at 2.8 million cells it is far past the 40,000
+cells up to which a block is laid out whole. Each instance runs at the default parameters of
+its top. The layout section of the implementation document gives the figures and the goals.
+
+| unit | instance laid out | why |
+|---|---|---|
+| `tdm_ctl`, `tdm_ingest`, `tdm_out`, `tdm_state_buf` | the whole unit, through its testbench top | each is under 40,000 cells |
+| `tdm_qr` | `tdm_qr_scale`, `tdm_qr_noise` and `tdm_rsqrt` | its column pipeline (`tdm_qr_column`, 128 multipliers) is past the limit |
+| `tdm_lll` | `tdm_lll_lovasz` (`WORK_W` of 24) and `tdm_rsqrt` | its size reduction and rotation are past the limit |
+| `tdm_search` | `tdm_search_expand` (`M_MAX` of 8), `tdm_search_centre` and `tdm_search_count` (`LEVEL` of 0) | the multipliers of one search stage, at level 0, whose interference tree is the largest; the front-end rotation (`tdm_search_rotate`) is past the limit |
+| `tdm_llr` | none | every part that holds a multiplier is past the limit, and its bank holds none |
 
 The accuracy ratio is not resolved, because neither detector made an error at the sweep
 points in the bits that were run. Misses and open items are listed in
