@@ -230,8 +230,8 @@ the sub-units are not run. Only ``tdm_rsqrt`` has a unit test of its own, and th
 Results
 ~~~~~~~
 
-The figures below were measured by ``make pnr-<unit>`` for every instance at commit ``37b9503``, with 1 or
-2 cores a layout and 3 in all, on a shared machine. ``make pnr-report`` then read them and exited with 0. Cells and area leave out fill and tap cells and include the macros. Slack is in
+The figures below were measured by ``make pnr PNR_CORES=2`` at commit ``37b9503``, one layout after the
+other on a shared machine. Cells and area leave out fill and tap cells and include the macros. Slack is in
 ps, and the time covers synthesis, the flow and the equivalence check.
 
 .. list-table::
@@ -261,7 +261,7 @@ ps, and the time covers synthesis, the flow and the equivalence check.
      - 0
      - 0
      - proved
-     - 206
+     - 178
    * - ``ctl``
      - 27,164
      - 3,647.5
@@ -273,7 +273,7 @@ ps, and the time covers synthesis, the flow and the equivalence check.
      - 0
      - 0
      - proved
-     - 209
+     - 351
    * - ``ingest``
      - 35,239
      - 9,024.9
@@ -285,7 +285,7 @@ ps, and the time covers synthesis, the flow and the equivalence check.
      - 0
      - 0
      - proved
-     - 345
+     - 335
    * - ``state_buf``
      - 4,626
      - 4,060.4
@@ -297,7 +297,7 @@ ps, and the time covers synthesis, the flow and the equivalence check.
      - 0
      - 0
      - proved
-     - 126
+     - 144
    * - ``qr_scale``
      - 39,762
      - 5,176.6
@@ -309,7 +309,7 @@ ps, and the time covers synthesis, the flow and the equivalence check.
      - 0
      - 0
      - proved
-     - 525
+     - 233
    * - ``qr_noise``
      - 3,559
      - 468.8
@@ -321,7 +321,7 @@ ps, and the time covers synthesis, the flow and the equivalence check.
      - 0
      - 0
      - proved
-     - 146
+     - 86
    * - ``rsqrt``
      - 5,163
      - 720.6
@@ -333,7 +333,7 @@ ps, and the time covers synthesis, the flow and the equivalence check.
      - 0
      - 0
      - proved
-     - 172
+     - 80
    * - ``lll_lovasz``
      - 6,100
      - 797.5
@@ -345,7 +345,7 @@ ps, and the time covers synthesis, the flow and the equivalence check.
      - 0
      - 0
      - proved
-     - 186
+     - 92
    * - ``search_expand``
      - 25,638
      - 3,736.6
@@ -357,7 +357,7 @@ ps, and the time covers synthesis, the flow and the equivalence check.
      - 0
      - 0
      - proved
-     - 207
+     - 229
    * - ``search_centre``
      - 27,940
      - 3,998.2
@@ -369,7 +369,7 @@ ps, and the time covers synthesis, the flow and the equivalence check.
      - 0
      - 0
      - proved
-     - 276
+     - 163
    * - ``search_count``
      - 11,525
      - 1,597.3
@@ -381,9 +381,11 @@ ps, and the time covers synthesis, the flow and the equivalence check.
      - 0
      - 0
      - proved
-     - 202
+     - 98
 
-Every instance meets every goal at its first attempt, so no setting was changed for a second one. The equivalence check compares the routed netlist with free registers, because the
+Every instance meets every goal at its first attempt, so no setting was changed for a second one. A pass of
+``make pnr-<unit>`` over every instance at the same commit, with 1 or 2 cores a layout, gave the same
+figures but the times. The equivalence check compares the routed netlist with free registers, because the
 flow keeps every register but adds and resizes buffers. It does not judge clock-domain crossings, of which
 the design has none.
 
@@ -393,7 +395,8 @@ a path that crosses its boundary in the whole design, such as the multiplies who
 the same cycle, which are listed under the failing paths of synthesis. Nor do they say anything about the
 other parts of its unit.
 
-``make pnr-gate`` ran on the four unit netlists at the same commit, with these results:
+``make pnr-gate`` ran on the four unit netlists that this ``make pnr`` wrote, and it fails on the reset
+check of ``tdm_ingest``:
 
 .. list-table::
    :header-rows: 1
