@@ -434,10 +434,4 @@ and ``tdm_state_buf`` meet the clock. ``tdm_ingest`` and ``tdm_ctl`` traded plac
 (-67.7 ps and +17.0 ps there), which shows how far the sizing of synthesis moves a path that is close to
 the clock.
 
-Layout
-------
-
-The layout (``make pnr``) is not part of the flow yet. The figures above come from synthesis alone, and
-the clock is signed off only after placement, routing and timing at the slow and fast corners. With 2.8
-million cells the design is far past the 40,000 cells up to which a block is laid out whole, so the layout
-will be done unit by unit or at reduced size.
+.. include:: layout.rst

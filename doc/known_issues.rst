@@ -28,6 +28,16 @@ Missed targets and missing features
   quarter products of the gain in tdm_llr (``u_soft.mant_1`` to ``u_soft.quarter_2``, -200.3 ps)
   miss by about 100 ps even with their nets buffered. The implementation document, section
   "Failing paths", lists every group with its figure and cause.
+* Layout: the parts of the large units that are past 40,000 cells are not laid out
+  (``tdm_qr_column``, ``tdm_lll_sr``, ``tdm_lll_rot``, ``tdm_search_rotate``, and every part of
+  ``tdm_llr``), because no parameter of theirs brings them under the limit without narrowing
+  the multipliers that decide the clock. The instances that ``make pnr`` lays out all meet
+  their goals.
+* Gate-level reset: the reset check of ``make pnr-gate`` fails on the ``tdm_ingest`` netlist.
+  The channel read parity flag ``chan_perr`` stays unknown after a reset from unknown values
+  until the first channel read, because ``tdm_ingest_chbuf`` registers it without a reset.
+  The flag is read only with ``chan_rvalid``, which is known, but the check requires every
+  control output to be known.
 * Accuracy: ``make accuracy`` at 48,000 vectors per point (commit ``8999a51``) misses the
   target at 8x8 64QAM 23 dB, with 103 bit errors of the model against none of floating-point
   QRM-MLD in 2,304,000 bits. The errors fall in 4 REs of 2 ill-conditioned channel draws and
