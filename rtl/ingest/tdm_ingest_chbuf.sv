@@ -313,9 +313,13 @@ module tdm_ingest_chbuf
     if (!rst_n) begin
       read_q <= 1'b0;
       chan_rd.rvalid <= 1'b0;
+      chan_rd.perr <= 1'b0;
     end else begin
       read_q <= chan_rd.gnt;
       chan_rd.rvalid <= read_q;
+      if (read_q) begin
+        chan_rd.perr <= |(field_parity(bank_rdata[read_bank_q]) ^ bank_rparity[read_bank_q]);
+      end
     end
   end
 
@@ -325,7 +329,6 @@ module tdm_ingest_chbuf
     end
     if (read_q) begin
       chan_rd.rdata <= bank_rdata[read_bank_q];
-      chan_rd.perr  <= |(field_parity(bank_rdata[read_bank_q]) ^ bank_rparity[read_bank_q]);
     end
   end
 
