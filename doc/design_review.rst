@@ -256,7 +256,7 @@ Later work changed the state header parity, the final size reduction, the recove
 PRB that needs many LLL swaps, the bank decision of the search stages and the saturation
 logic of tdm_qr and tdm_lll. Rows CH-1 to CH-5 give each change with the failing case of
 the design before it. The changed design was then reviewed against the requirements, and
-rows RV-1 to RV-4 are the faults that this review found, each shown with its failing case.
+rows RV-1 to RV-5 are the faults that this review and a later one found, each shown with its failing case.
 A name such as ``search_fe.test_recompute_cap_late`` is one case of a test.
 
 .. list-table::
@@ -345,3 +345,12 @@ A name such as ``search_fe.test_recompute_cap_late`` is one case of a test.
      - low
      - document corrected
      - ``qr``
+   * - RV-5
+     - the flush rule that keeps finished work (CR-08) was reviewed once more. No fault was
+       found, but two faults planted in a copy, a replay taken while a PRB is held and a
+       kept engine PRB without a free entry, lost a PRB or hung without failing a test
+     - low
+     - directed cases of a second flush while PRBs are kept, a recompute result whose job
+       has ended, and a flush with three entries taken, with the writer keeping its entry or
+       idle and the engine done or not
+     - ``recompute_kept``

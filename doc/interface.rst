@@ -624,8 +624,9 @@ swaps, even when ``swap_cap`` is larger, so that the recompute fits the recovery
 The same cap applies to the later PRBs of the block that had no state entry yet when the
 recompute started, because those PRBs are dropped and computed again behind it. Two of
 them may be kept instead, with their first result. The PRB whose state entry was being
-written is kept, and so is the PRB after it when its reduction ends before the recompute
-needs the reduction engine and the state buffer has room for it. The recomputed and
+written is kept. The PRB in the reduction engine is kept too when the state buffer has
+room for it and its reduction ends before the recompute needs the engine, whether or not an
+entry was being written. The recomputed and
 replayed PRBs are flagged recomputed (flag 7), and a kept PRB is not. When the 16 swaps
 end the loop, the PRB is flagged capped and ``EV_LLL_CAP`` is raised as for
 ``swap_cap``.

@@ -66,8 +66,6 @@ Weaknesses found by review or probes
   PRB with diagonals near the pivot floor needs a second one, so its reduced basis is not
   size reduced to one half. tdm_lll flags such a PRB as ``residual``, and the LLL checker
   leaves it out of the one-half rule.
-* The flush rule by which tdm_lll keeps the entry being written and the PRB in its engine
-  has not had the design review that a change of the architecture gets.
 * py3gpp's demodulator covers QPSK and 16QAM only, so the LLR signs of 64QAM and 256QAM are
   checked against the bit-true model alone.
 * The search unit still holds state that its job does not need. The enumerator keeps a copy

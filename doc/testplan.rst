@@ -444,13 +444,18 @@ from an independent implementation.
    * - ``recompute``
      - tdm_qr, tdm_lll and tdm_state_buf on the recompute path against the model: a
        recompute with the buffer full, with a result waiting in tdm_qr, in mid-reduction,
-       two in a row, with the job ended during the redo, after a real parity flip, and a
-       hit while a heavy PRB is in the engine, which must be replayed with the recompute
-       cap. The delay that the hit adds to the heavy PRB must stay within 2,000 cycles
-       (at most 1,809 in ``make test``)
+       two in a row, with the job ended during the redo, after a real parity flip, and hits
+       at several points of the reduction of a heavy PRB behind the hit one. That PRB is
+       either kept or replayed with the recompute cap, and the delay that the hit adds to it
+       must stay within 2,000 cycles (at most 1,429 in ``make test``)
    * - ``recompute_heavy``
-     - the same hit while the entry of the heavy PRB is being written, with the same
-       limit. The test fails with 2,257 cycles added (see the known issues)
+     - the same hit while the entry of the heavy PRB is being written. The entry must be
+       kept, with no delay added
+   * - ``recompute_kept``
+     - flushes while tdm_lll keeps PRBs: a second flush while the entry being written and
+       the engine PRB are both kept, a recompute result whose job has ended, and a flush
+       with three entries taken, with the writer keeping its entry or idle and the engine
+       done or not. Every PRB must be loaded once, in order, and match the model
    * - ``search_fe``
      - the search front end against the model's front end: PRB switches, the backlog
        rule, one and two parity hits, a second hit after the first stages were loaded, a
