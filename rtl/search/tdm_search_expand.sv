@@ -49,6 +49,7 @@ module tdm_search_expand #(
   localparam logic signed [RX_W+1:0] E_HIGH = (RX_W + 2)'(2 ** (E_W - 1) - 1);
   localparam logic signed [RX_W+1:0] E_LOW = -(RX_W + 2)'(2 ** (E_W - 1));
   localparam logic [SQ_W:0] MET_HIGH = (SQ_W + 1)'(2 ** MET_W - 1);
+  localparam logic [E_W-1:0] MAG_LOW = E_W'(2 ** (E_W - 1));
 
   // Issue state
   logic active;
@@ -203,24 +204,29 @@ module tdm_search_expand #(
     pm_3 <= pm_2;
   end
 
-  // Residual
+  // Residual magnitude. Both differences are formed side by side, so the magnitude costs a
+  // wider select and no carry chain after the subtract.
   logic [LANES-1:0] valid_4;
   logic [LANES-1:0][POS_W-1:0] position_4;
   logic [LANES-1:0][RANK_W-1:0] rank_4;
   logic [LANES-1:0][INDEX_W-1:0] index_4;
-  logic signed [LANES-1:0][E_W-1:0] residual;
+  logic [LANES-1:0][E_W-1:0] magnitude;
   logic [LANES-1:0][MET_W-1:0] pm_4;
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       logic signed [RX_W+1:0] wide;
+      logic signed [RX_W+1:0] negated;
       wide = (RX_W + 2)'($signed(b_3[lane])) - (RX_W + 2)'($signed(rx[lane]));
+      negated = (RX_W + 2)'($signed(rx[lane])) - (RX_W + 2)'($signed(b_3[lane]));
       if (wide > E_HIGH) begin
-        residual[lane] <= E_W'(E_HIGH);
+        magnitude[lane] <= E_W'(E_HIGH);
       end else if (wide < E_LOW) begin
-        residual[lane] <= E_W'(E_LOW);
+        magnitude[lane] <= MAG_LOW;
+      end else if (wide[RX_W+1]) begin
+        magnitude[lane] <= E_W'(negated);
       end else begin
-        residual[lane] <= E_W'(wide);
+        magnitude[lane] <= E_W'(wide);
       end
     end
     valid_4 <= valid_3;
@@ -230,25 +236,23 @@ module tdm_search_expand #(
     pm_4 <= pm_3;
   end
 
-  // Square partial products, split at bit HALF_W of the residual
+  // Square partial products, split at bit HALF_W of the magnitude. Every product is unsigned
+  // because Verilator builds these 10-bit products unsigned in the full pipeline, even with
+  // signed operands, and returned wrong metrics when they were signed.
   logic [LANES-1:0] valid_5;
   logic [LANES-1:0][POS_W-1:0] position_5;
   logic [LANES-1:0][RANK_W-1:0] rank_5;
   logic [LANES-1:0][INDEX_W-1:0] index_5;
-  logic signed [LANES-1:0][E_W-1:0] square_high;
-  logic signed [LANES-1:0][E_W:0] square_cross;
+  logic [LANES-1:0][E_W-1:0] square_high;
+  logic [LANES-1:0][E_W:0] square_cross;
   logic [LANES-1:0][E_W-1:0] square_low;
   logic [LANES-1:0][MET_W-1:0] pm_5;
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      logic signed [HALF_W-1:0] high;
-      logic [HALF_W-1:0] low;
-      high = residual[lane][E_W-1:HALF_W];
-      low = residual[lane][HALF_W-1:0];
-      square_high[lane] <= high * high;
-      square_cross[lane] <= (E_W + 1)'(high * $signed({1'b0, low})) <<< 1;
-      square_low[lane] <= low * low;
+      square_high[lane] <= magnitude[lane][E_W-1:HALF_W] * magnitude[lane][E_W-1:HALF_W];
+      square_cross[lane] <= (magnitude[lane][E_W-1:HALF_W] * magnitude[lane][HALF_W-1:0]) << 1;
+      square_low[lane] <= magnitude[lane][HALF_W-1:0] * magnitude[lane][HALF_W-1:0];
     end
     valid_5 <= valid_4;
     position_5 <= position_4;
@@ -268,8 +272,7 @@ module tdm_search_expand #(
   // The high and low squares do not overlap, so one add places the cross term
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      square[lane] <= {square_high[lane], square_low[lane]}
-                    + (SQ_W'($signed(square_cross[lane])) << HALF_W);
+      square[lane] <= {square_high[lane], square_low[lane]} + (SQ_W'(square_cross[lane]) << HALF_W);
     end
     valid_6 <= valid_5;
     position_6 <= position_5;
