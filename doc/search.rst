@@ -335,12 +335,18 @@ result bit-exact.
      - mantissa at bit 8
    * - ``r * x`` of the partial distance
      - symbol at bit 5
-   * - ``e * e`` of the partial distance
-     - error at bit 10, three partial products
+   * - ``|e| * |e|`` of the partial distance
+     - error magnitude at bit 10, three unsigned partial products
    * - ``L * pm_l`` of the threshold test
      - layer count at bit 2
    * - ``(i + 2) * c_eff * pm_0`` of the threshold test
      - factor at bit 7
+
+The residual stage keeps the magnitude of the saturated error, so every partial product of its
+square is unsigned. Both differences ``b - r x`` and ``r x - b`` are formed side by side and the
+select picks one, which adds no carry chain to the stage. Verilator built the signed 10-bit
+partial products of the earlier split as unsigned products in the full pipeline, and the
+coverage run then gave wrong metrics.
 
 The shift amount of the centre, ``19 + rcp.shift`` clamped to 18 places left and 37 right, is
 formed from the reciprocal in the stage of the centre sum and registered. Note that synthesis
