@@ -204,8 +204,9 @@ module tdm_search_expand #(
     pm_3 <= pm_2;
   end
 
-  // Residual magnitude. Both differences are formed side by side, so the magnitude costs a
-  // wider select and no carry chain after the subtract.
+  // Residual magnitude. The negated difference is formed beside the difference, in the low
+  // E_W bits that it needs, so the magnitude costs a wider select and no carry chain after the
+  // subtract.
   logic [LANES-1:0] valid_4;
   logic [LANES-1:0][POS_W-1:0] position_4;
   logic [LANES-1:0][RANK_W-1:0] rank_4;
@@ -216,15 +217,15 @@ module tdm_search_expand #(
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       logic signed [RX_W+1:0] wide;
-      logic signed [RX_W+1:0] negated;
+      logic [E_W-1:0] negated;
       wide = (RX_W + 2)'($signed(b_3[lane])) - (RX_W + 2)'($signed(rx[lane]));
-      negated = (RX_W + 2)'($signed(rx[lane])) - (RX_W + 2)'($signed(b_3[lane]));
+      negated = E_W'(rx[lane]) - E_W'(b_3[lane]);
       if (wide > E_HIGH) begin
         magnitude[lane] <= E_W'(E_HIGH);
       end else if (wide < E_LOW) begin
         magnitude[lane] <= MAG_LOW;
       end else if (wide[RX_W+1]) begin
-        magnitude[lane] <= E_W'(negated);
+        magnitude[lane] <= negated;
       end else begin
         magnitude[lane] <= E_W'(wide);
       end
