@@ -32,12 +32,8 @@ Missed targets and missing features
   (``tdm_qr_column``, ``tdm_lll_sr``, ``tdm_lll_rot``, ``tdm_search_rotate``, and every part of
   ``tdm_llr``), because no parameter of theirs brings them under the limit without narrowing
   the multipliers that decide the clock. The instances that ``make pnr`` lays out all meet
-  their goals.
-* Gate-level reset: the reset check of ``make pnr-gate`` fails on the ``tdm_ingest`` netlist.
-  The channel read parity flag ``chan_perr`` stays unknown after a reset from unknown values
-  until the first channel read, because ``tdm_ingest_chbuf`` registers it without a reset.
-  The flag is read only with ``chan_rvalid``, which is known, but the check requires every
-  control output to be known.
+  their goals, but a sub-unit laid out alone times its ports against the port budgets of
+  the constraints, so paths that cross its boundary inside the unit are not covered.
 * Accuracy: ``make accuracy`` at 48,000 vectors per point (commit ``8999a51``) misses the
   target at 8x8 64QAM 23 dB, with 103 bit errors of the model against none of floating-point
   QRM-MLD in 2,304,000 bits. The errors fall in 4 REs of 2 ill-conditioned channel draws and
@@ -62,6 +58,14 @@ Missed targets and missing features
 Weaknesses found by review or probes
 ------------------------------------
 
+* Hang under three errors in one state header word: when a header word fails its parity
+  check in the RAM, in its flop copy and in the flop copy of its identity fields, the front
+  end cannot name the PRB, and the REs of that PRB wait for a context until software aborts
+  the job. Any two errors in one header word are survived (design review RV-3). Because of
+  this hang, release 1.0 is not marked.
+* Verilator and the main simulator read some signed arithmetic on elements of packed arrays
+  differently. The search enumerator and the LLR lanes were rewritten so that both agree,
+  but other units were checked only by the tests that ``make coverage`` runs on Verilator.
 * One correction towards one half is not enough for every PRB. A rank-deficient 6-layer
   PRB with diagonals near the pivot floor needs a second one, so its reduced basis is not
   size reduced to one half. tdm_lll flags such a PRB as ``residual``, and the LLL checker

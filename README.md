@@ -38,21 +38,25 @@ SoC it sits between the DMRS channel estimator and the LDPC decoder.
 
 ## Measured results
 
-| target | figure | limit | measured by |
-|---|---|---|---|
-| cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB | 5.777 | at most 6.0 | `make throughput` |
-| preprocessing cycles per PRB, same run | 662.4 | at most 800 | `make throughput` |
-| tightened REs, same run | 0 | 0 | `make throughput` |
-| RTL LLRs against the bit-true model | bit-exact on every test | bit-exact | `make test` |
-| hard-decision BER against QRM-MLD at the six sweep points | no error from either detector in 256,000 to 1,536,000 bits per point | 1.5x at 4x4, 4x at 8x8 | `make accuracy` |
-| recovery after an abort | 1,220 cycles | 2,000 | `make test` |
-| recovery after a bad descriptor | 26 cycles | 2,000 | `make test` |
-| recovery after a framing error or a buffer parity hit | at most 573 cycles added (state buffer parity) | 2,000 | `make test` |
-| line and branch coverage of the RTL | 98.1 % and 97.9 % | 90 % | `make coverage` |
-| mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved, none waived) | 30, at most 2 waived | `make mutants` |
-| layout of the 11 unit and sub-unit instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 99.9 ps, worst hold slack 15.0 ps, every routed netlist proved equal to its RTL | no negative slack, 0, 0, proved | `make pnr` |
-| synthesized unit netlists: unit test, and reset from unknown values | unit tests pass on all four netlists (`tdm_out`, `tdm_ctl`, `tdm_ingest`, `tdm_state_buf`), and the reset check passes on three and fails on `tdm_ingest` (`chan_perr` unknown) | pass | `make pnr-gate` |
-| clock at the ASAP7 slow corner | missed: worst setup slack -422.4 ps before layout, -28.6 ps by the layout estimate of synthesis | 1.667 ns | `make synth` |
+Each figure names the make target that measured it and the commit it was measured at. The
+known-issues list gives every miss with its reason.
+
+| target | figure | limit | measured by | commit |
+|---|---|---|---|---|
+| cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB | 5.782 | at most 6.0 | `make throughput` | `a386e0f` |
+| preprocessing cycles per PRB, same run | 664.3 | at most 800 | `make throughput` | `a386e0f` |
+| tightened REs, same run | 0 | 0 | `make throughput` | `a386e0f` |
+| RTL LLRs against the bit-true model | bit-exact on every test | bit-exact | `make test` | RELEASE_COMMIT |
+| hard-decision BER against QRM-MLD, 48,000 vectors per point | missed at 8x8 64QAM 23 dB (103 model errors, none from QRM-MLD, in 2,304,000 bits); not resolved at the other five points, where neither detector erred | 1.5x at 4x4, 4x at 8x8 | `make accuracy` | `8999a51` |
+| recovery after an abort | at most 1,223 cycles | 2,000 | `make test` | RELEASE_COMMIT |
+| recovery after a bad descriptor | 26 cycles | 2,000 | `make test` | RELEASE_COMMIT |
+| recovery after a framing error or a buffer parity hit | at most 1,569 cycles added (state-buffer hit on a PRB that needs 67 swaps) | 2,000 | `make test` | RELEASE_COMMIT |
+| line and branch coverage of the RTL | COVERAGE_FIGURE | 90 % | `make coverage` | RELEASE_COMMIT |
+| mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved, none waived) | 30, at most 2 waived | `make mutants` | MUTANT_COMMIT |
+| formal proofs | 15 of 15 pass: 11 unbounded proofs, 2 bounded proofs and 2 cover runs | every proof passes | `make formal` | RELEASE_COMMIT |
+| clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -307.9 ps by static timing, met with 2.3 ps to spare by the layout estimate of synthesis | 1.667 ns | `make synth` | `a386e0f` |
+| layout of the 11 unit and sub-unit instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 40.3 ps, worst hold slack 15.0 ps, every routed netlist proved equal to its RTL | no negative slack, 0, 0, proved | `make pnr` | `37b9503`, `f0545ce` |
+| synthesized unit netlists: unit test, and reset from unknown values | both pass on `tdm_out`, `tdm_ctl`, `tdm_ingest` and `tdm_state_buf` | pass | `make pnr-gate` | `37b9503`, `f0545ce` |
 
 The design is laid out unit by unit, because at 2.8 million cells it is far past the 40,000
 cells up to which a block is laid out whole. Each instance runs at the default parameters of
@@ -66,8 +70,11 @@ its top. The layout section of the implementation document gives the figures and
 | `tdm_search` | `tdm_search_expand` (`M_MAX` of 8), `tdm_search_centre` and `tdm_search_count` (`LEVEL` of 0) | the multipliers of one search stage, at level 0, whose interference tree is the largest; the front-end rotation (`tdm_search_rotate`) is past the limit |
 | `tdm_llr` | none | every part that holds a multiplier is past the limit, and its bank holds none |
 
-The accuracy ratio is not resolved, because neither detector made an error at the sweep
-points in the bits that were run. Misses and open items are listed in
+Release 1.0 is not marked. Every feature is built and tested at the top level, but the
+known-issues list still holds one hang: when a state header word fails its parity check in
+the RAM, in its flop copy and in the copy of its identity fields, the REs of that PRB wait
+until software aborts the job. The clock is also missed by static timing before layout, and
+the accuracy target is missed at one sweep point. Misses and open items are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Building and testing
