@@ -283,7 +283,8 @@ Measured figures
 ----------------
 
 ``make throughput`` (273 PRBs of 8x8 64QAM at 23 dB, ``C`` = 4.0, ``M`` = 8, LLL and
-adaptive expansion on) checked all 39,312 REs bit-exact and gave the following figures.
+adaptive expansion on) checked all 39,312 REs bit-exact at commit ``a386e0f`` and gave the
+following figures.
 
 .. list-table::
    :header-rows: 1
@@ -292,32 +293,30 @@ adaptive expansion on) checked all 39,312 REs bit-exact and gave the following f
      - measured
      - target
    * - cycles per vector
-     - 5.777
+     - 5.782
      - at most 6.0 (met)
    * - tdm_qr busy cycles per PRB
-     - 339.0
+     - 356.0
      -
    * - tdm_lll busy cycles per PRB
-     - 662.4
+     - 664.3
      -
    * - preprocessing cycles per PRB
-     - 662.4
+     - 664.3
      - at most 800 (met)
    * - tightened REs
      - 0
      - 0 (met)
 
-These figures were measured before the products of tdm_qr and tdm_lll were split over
-more pipeline stages, which raised the tdm_qr cycles of an 8-layer PRB from 339 to 356
-(preprocessing document, section "Cycle budget"). ``make throughput`` has not been run
-since.
+``make throughput`` at commit ``80a6ab0``, after the flush rule that keeps finished work
+after a parity hit, gave the same figures.
 
 The busy counters count only the cycles in which a unit computes or writes its result, as
 the interface document defines them. An earlier count that included the cycles in which a
 finished PRB waited for a full state buffer gave 825 cycles per PRB, which was the pace of
 the search rather than that of the preprocessing.
 
-The recovery figures below come from ``make test`` (the tests ``top_abort_recovery``,
+The recovery figures below come from ``make test`` at commit ``c7bd343`` (the tests ``top_abort_recovery``,
 ``top_abort_recompute``, ``top_queue_ring_abort``, ``top_descriptors``,
 ``top_framing_*``, ``top_parity_*``, ``top_replay_delay`` and ``top_capped_erase``), each
 with the output not backpressured until the figure is taken.
@@ -347,13 +346,13 @@ with the output not backpressured until the figure is taken.
      - -573
      - added to the idle time
    * - state buffer parity hit
-     - 579
+     - 417
      - added to the idle time
    * - state buffer parity hit on a PRB that needs 67 swaps
      - 1,569
      - added to the idle time
    * - state buffer parity hit that a capped recompute turns into an erased PRB
-     - 1,635
+     - 873
      - added to the idle time, the larger of the two runs
    * - replay of a 67-swap PRB behind a recompute
      - 51
