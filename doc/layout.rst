@@ -231,7 +231,9 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make pnr PNR_CORES=2`` at commit ``37b9503``, one layout after the
-other on a shared machine. Cells and area leave out fill and tap cells and include the macros. Slack is in
+other on a shared machine. ``ingest`` was laid out again with ``make pnr-ingest`` at commit ``f0545ce``,
+after the reset of its channel read parity flag, and ``search_expand`` with ``make pnr-search_expand`` on
+the enumerator of commit ``c7bd343``, after its square was changed to the error magnitude. Cells and area leave out fill and tap cells and include the macros. Slack is in
 ps, and the time covers synthesis, the flow and the equivalence check.
 
 .. list-table::
@@ -275,17 +277,17 @@ ps, and the time covers synthesis, the flow and the equivalence check.
      - proved
      - 351
    * - ``ingest``
-     - 35,239
-     - 9,024.9
-     - 32.3
-     - 103.4
-     - 62.5
-     - 571.7
-     - 19.2
+     - 34,547
+     - 8,964.9
+     - 32.0
+     - 40.3
+     - 71.6
+     - 559.7
+     - 20.4
      - 0
      - 0
      - proved
-     - 335
+     - 218
    * - ``state_buf``
      - 4,626
      - 4,060.4
@@ -347,17 +349,17 @@ ps, and the time covers synthesis, the flow and the equivalence check.
      - proved
      - 92
    * - ``search_expand``
-     - 25,638
-     - 3,736.6
-     - 45.3
-     - 99.9
-     - 46.4
-     - 905.6
-     - 17.6
+     - 26,178
+     - 3,793.6
+     - 44.9
+     - 94.4
+     - 48.6
+     - 909.3
+     - 18.3
      - 0
      - 0
      - proved
-     - 229
+     - 254
    * - ``search_centre``
      - 27,940
      - 3,998.2
@@ -395,8 +397,7 @@ a path that crosses its boundary in the whole design, such as the multiplies who
 the same cycle, which are listed under the failing paths of synthesis. Nor do they say anything about the
 other parts of its unit.
 
-``make pnr-gate`` ran on the four unit netlists that this ``make pnr`` wrote, and it fails on the reset
-check of ``tdm_ingest``:
+``make pnr-gate`` ran on the four unit netlists that these layouts wrote, and every check passes:
 
 .. list-table::
    :header-rows: 1
@@ -413,21 +414,19 @@ check of ``tdm_ingest``:
      - every control output known
    * - ``tdm_ingest``
      - both cases of ``ingest_normal`` pass
-     - fails, ``chan_perr`` unknown on all 16 cycles
+     - every control output known
    * - ``tdm_state_buf``
      - the 4 cases run pass
      - every control output known
 
-The channel buffer of ``tdm_ingest`` registers ``chan_perr`` only when a read returns and never clears it in
-reset, so the flag stays unknown until the first channel read. Its reader looks at it only together with
-``chan_rvalid``, which is known, so no unknown value reaches the data path, but the flag misses the rule that
-every control output is known after reset. Clearing that register in reset would remove the miss. Before
-the reset of ``m_axis_llr_tlast`` was added, the same check found that output of ``tdm_out`` unknown.
+The first run of the reset check found ``chan_perr`` of ``tdm_ingest`` unknown on all 16 cycles, because the
+channel buffer registered it only when a read returned and never cleared it in reset. The register is now
+reset, and ``make pnr-gate`` at commit ``f0545ce`` passes on ``tdm_ingest``. Before the reset of
+``m_axis_llr_tlast`` was added, the same check found that output of ``tdm_out`` unknown.
 
 What is not met
 ~~~~~~~~~~~~~~~
 
-* The reset check of the ``tdm_ingest`` netlist fails on ``chan_perr``, as described above.
 * The parts of the large units that are past 40,000 cells are not laid out: ``tdm_qr_column``,
   ``tdm_lll_sr``, ``tdm_lll_rot``, ``tdm_search_rotate`` and every part of ``tdm_llr``.
 
