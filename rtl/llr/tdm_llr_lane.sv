@@ -53,6 +53,8 @@ module tdm_llr_lane
   localparam int unsigned MID_SPLIT = 16;
 
   typedef logic signed [SYM_W-1:0] sym_t;
+  typedef logic signed [TENT_W-1:0] tent_t;
+  typedef logic signed [VAL_W-1:0] val_t;
   typedef logic signed [P_W-1:0] p_t;
   typedef logic signed [CP_W-1:0] c_t;
   typedef logic signed [U_W-1:0] u_t;
@@ -64,52 +66,58 @@ module tdm_llr_lane
   typedef logic signed [CROSS_W+3:0] cross_t;
   typedef logic signed [MID_W-1:0] mid_t;
 
+  // Keep signed values in unpacked arrays, and the real and imaginary parts of T and R apart. Tools
+  // differ on the signedness of an element of a packed array of a signed type or of a packed struct
+  // member, and the extensions, products and comparisons below depend on it.
+
   // Back-mapping, with two copies of T and of every symbol for each row of T
-  sym_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0][1:0][1:0] v_1;
-  tdm_cint_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0][1:0] t_1;
-  p_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0][3:0] tv_2;
-  c_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0][1:0] tv_3;
-  u_t [MAX_LAYERS-1:0][3:0][1:0] u_4;
-  u_t [MAX_LAYERS-1:0][1:0][1:0] u_5;
-  u_t [MAX_LAYERS-1:0][1:0] u_6;
+  sym_t v_1[MAX_LAYERS][MAX_LAYERS][2][2];
+  tent_t t_re_1[MAX_LAYERS][MAX_LAYERS][2];
+  tent_t t_im_1[MAX_LAYERS][MAX_LAYERS][2];
+  p_t tv_2[MAX_LAYERS][MAX_LAYERS][4];
+  c_t tv_3[MAX_LAYERS][MAX_LAYERS][2];
+  u_t u_4[MAX_LAYERS][4][2];
+  u_t u_5[MAX_LAYERS][2][2];
+  u_t u_6[MAX_LAYERS][2];
 
   // Clipping, with a copy of R and of every component for each row of R
-  uc_t [MAX_LAYERS-1:0][1:0] uc_7;
-  uc_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0][1:0] ucr_7;
-  tdm_cval_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] r_7;
+  uc_t uc_7[MAX_LAYERS][2];
+  uc_t ucr_7[MAX_LAYERS][MAX_LAYERS][2];
+  val_t r_re_7[MAX_LAYERS][MAX_LAYERS];
+  val_t r_im_7[MAX_LAYERS][MAX_LAYERS];
   logic [4:0] clips_7;
-  uc_t [MAX_LAYERS-1:0][1:0] uc_8;
+  uc_t uc_8[MAX_LAYERS][2];
 
   // Exact metric on R
-  rp_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0][3:0] rp_8;
-  rc_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0][1:0] rc_9;
-  rs_t [MAX_LAYERS-1:0][3:0][1:0] rs_10;
-  rs_t [MAX_LAYERS-1:0][1:0][1:0] rs_11;
-  rs_t [MAX_LAYERS-1:0][1:0] rs_12;
+  rp_t rp_8[MAX_LAYERS][MAX_LAYERS][4];
+  rc_t rc_9[MAX_LAYERS][MAX_LAYERS][2];
+  rs_t rs_10[MAX_LAYERS][4][2];
+  rs_t rs_11[MAX_LAYERS][2][2];
+  rs_t rs_12[MAX_LAYERS][2];
   logic [MAX_LAYERS-1:0][ENERGY_W-1:0] energy_9;
   logic [MAX_LAYERS-1:0][REG_W-1:0] reg_9;
   logic [MAX_LAYERS-1:0][REGT_W-1:0] regt_low_10;
   logic [MAX_LAYERS-1:0][REGT_W-1:0] regt_high_10;
   logic [MAX_LAYERS-1:0][REGT_W-1:0] regt_11;
   logic [MAX_LAYERS-1:0][REGT_W-1:0] regt_12;
-  e_t [TERMS-1:0] e_13;
+  e_t e_13[TERMS];
   logic [MAX_LAYERS-1:0][REGT_W-1:0] regt_13;
 
   // Squares by weight: upper half squared, cross term, lower half squared and floored
   logic [TERMS-1:0][HIGH_W+3:0] high_14;
-  cross_t [TERMS-1:0] cross_14;
+  cross_t cross_14[TERMS];
   logic [TERMS-1:0][LOW_W+3:0] low_14;
   logic [MAX_LAYERS-1:0][REGT_W+2:0] regt_14;
   logic [TERMS/2-1:0][HIGH_W+3:0] high_15;
-  cross_t [TERMS/2-1:0] cross_15;
+  cross_t cross_15[TERMS/2];
   logic [TERMS/2-1:0][LOW_W+3:0] low_15;
   logic [MAX_LAYERS/2-1:0][REGT_W+2:0] regt_15;
   logic [TERMS/4-1:0][HIGH_W+3:0] high_16;
-  cross_t [TERMS/4-1:0] cross_16;
+  cross_t cross_16[TERMS/4];
   logic [TERMS/4-1:0][LOW_W+3:0] low_16;
   logic [MAX_LAYERS/4-1:0][REGT_W+2:0] regt_16;
   logic [TERMS/8-1:0][HIGH_W+3:0] high_17;
-  cross_t [TERMS/8-1:0] cross_17;
+  cross_t cross_17[TERMS/8];
   logic [TERMS/8-1:0][LOW_W+3:0] low_17;
   logic [REGT_W+2:0] regt_17;
   logic [HIGH_W+3:0] high_18;
@@ -172,8 +180,10 @@ module tdm_llr_lane
             v_1[j][k][1][part] <= (j < int'(in_layers) && k < int'(in_layers) && in_lane_ok)
                                 ? sym_t'(in_sym[2*k+part]) : '0;
           end
-          t_1[j][k][0] <= in_lane_ok ? bank_t[in_bank][j][k] : '0;
-          t_1[j][k][1] <= (in_lane_ok && j < int'(in_layers)) ? bank_t[in_bank][j][k] : '0;
+          t_re_1[j][k][0] <= in_lane_ok ? bank_t[in_bank][j][k].re : '0;
+          t_im_1[j][k][0] <= in_lane_ok ? bank_t[in_bank][j][k].im : '0;
+          t_re_1[j][k][1] <= (in_lane_ok && j < int'(in_layers)) ? bank_t[in_bank][j][k].re : '0;
+          t_im_1[j][k][1] <= (in_lane_ok && j < int'(in_layers)) ? bank_t[in_bank][j][k].im : '0;
         end
       end
     end
@@ -184,10 +194,10 @@ module tdm_llr_lane
     if (advance) begin
       for (int j = 0; j < MAX_LAYERS; j++) begin
         for (int k = 0; k < MAX_LAYERS; k++) begin
-          tv_2[j][k][0] <= t_1[j][k][0].re * v_1[j][k][0][0];
-          tv_2[j][k][1] <= t_1[j][k][0].im * v_1[j][k][0][1];
-          tv_2[j][k][2] <= t_1[j][k][1].re * v_1[j][k][1][1];
-          tv_2[j][k][3] <= t_1[j][k][1].im * v_1[j][k][1][0];
+          tv_2[j][k][0] <= t_re_1[j][k][0] * v_1[j][k][0][0];
+          tv_2[j][k][1] <= t_im_1[j][k][0] * v_1[j][k][0][1];
+          tv_2[j][k][2] <= t_re_1[j][k][1] * v_1[j][k][1][1];
+          tv_2[j][k][3] <= t_im_1[j][k][1] * v_1[j][k][1][0];
         end
       end
     end
@@ -257,7 +267,8 @@ module tdm_llr_lane
       clips_7 <= count;
       for (int j = 0; j < MAX_LAYERS; j++) begin
         for (int k = 0; k < MAX_LAYERS; k++) begin
-          r_7[j][k] <= (k >= j && lane_ok_6) ? bank_r[bank_6][j][k] : '0;
+          r_re_7[j][k] <= (k >= j && lane_ok_6) ? bank_r[bank_6][j][k].re : '0;
+          r_im_7[j][k] <= (k >= j && lane_ok_6) ? bank_r[bank_6][j][k].im : '0;
         end
       end
     end
@@ -270,12 +281,14 @@ module tdm_llr_lane
         logic [3:0] part_bits[2];
         for (int k = 0; k < MAX_LAYERS; k++) begin
           if (k >= j) begin
-            rp_8[j][k][0] <= r_7[j][k].re * ucr_7[j][k][0];
-            rp_8[j][k][1] <= r_7[j][k].im * ucr_7[j][k][1];
-            rp_8[j][k][2] <= r_7[j][k].re * ucr_7[j][k][1];
-            rp_8[j][k][3] <= r_7[j][k].im * ucr_7[j][k][0];
+            rp_8[j][k][0] <= r_re_7[j][k] * ucr_7[j][k][0];
+            rp_8[j][k][1] <= r_im_7[j][k] * ucr_7[j][k][1];
+            rp_8[j][k][2] <= r_re_7[j][k] * ucr_7[j][k][1];
+            rp_8[j][k][3] <= r_im_7[j][k] * ucr_7[j][k][0];
           end else begin
-            rp_8[j][k] <= '0;
+            for (int product = 0; product < 4; product++) begin
+              rp_8[j][k][product] <= '0;
+            end
           end
         end
         for (int part = 0; part < 2; part++) begin
