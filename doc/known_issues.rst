@@ -16,6 +16,19 @@ followed by a colon and the reason, as a bullet at the start of a line::
 
 There are no failing tests.
 
+Failing on Verilator only
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` reads this section as well, and ``make test`` does not, so every test listed here must
+still pass bit-exact on the main simulator. An entry may be a pattern (``top_*``).
+
+* ``top_*``: every top-level test gives LLR bytes that differ from the model when Verilator
+  runs the whole top, while the main simulator gives the model's bytes and every unit test
+  passes on both. Verilator 5.052 builds some signed products and extensions of elements of
+  packed signed arrays as unsigned, and only in a large build: the search enumerator and
+  the LLR lanes were rewritten to avoid it, and the construct that still differs at the
+  top has not been found. Coverage is therefore merged from the unit tests alone.
+
 Missed targets and missing features
 -----------------------------------
 
@@ -64,8 +77,11 @@ Weaknesses found by review or probes
   the job. Any two errors in one header word are survived (design review RV-3). Because of
   this hang, release 1.0 is not marked.
 * Verilator and the main simulator read some signed arithmetic on elements of packed arrays
-  differently. The search enumerator and the LLR lanes were rewritten so that both agree,
-  but other units were checked only by the tests that ``make coverage`` runs on Verilator.
+  differently (section "Failing on Verilator only" above). The main simulator follows the
+  language rules and matches the model. Whether synthesis reads every such construct as the
+  main simulator does is shown only where a netlist was simulated or proved against the
+  RTL: the unit netlists of ``make pnr-gate`` and the laid-out instances of ``make pnr``. No
+  netlist of tdm_qr, tdm_lll, the search rotation or tdm_llr has been simulated.
 * One correction towards one half is not enough for every PRB. A rank-deficient 6-layer
   PRB with diagonals near the pivot floor needs a second one, so its reduced basis is not
   size reduced to one half. tdm_lll flags such a PRB as ``residual``, and the LLL checker

@@ -468,6 +468,7 @@ def main():
                 key=lambda build: sum(entry.timeout for entry in build.entries), default=None)
     builds.sort(key=lambda build: build is not donor)
     known = run_tests.load_known_failures()
+    verilator_known = run_tests.load_known_failures(run_tests.VERILATOR_SECTION)
     jobserver = JobServer(arguments.jobs)
     runtime = Runtime()
     runs = []
@@ -596,7 +597,8 @@ def main():
     expected = []
     new_failures = []
     for run in runs:
-        entry_known = run.entry.name in known
+        entry_known = run.entry.name in known or any(
+            fnmatch.fnmatchcase(run.entry.name, pattern) for pattern in verilator_known)
         for case in run.cases:
             if case.status != "failed":
                 continue

@@ -20,6 +20,7 @@ ROOT = Path(__file__).resolve().parent.parent
 MANIFEST_GLOB = "dv/**/tests.toml"
 KNOWN_ISSUES = "doc/known_issues.rst"
 KNOWN_SECTION = "Failing tests"
+VERILATOR_SECTION = "Failing on Verilator only"
 DEFAULT_TIMEOUT = 300
 DEFAULT_SEED = 1
 ENTRY_KEYS = {
@@ -110,8 +111,8 @@ def load_manifests():
     return entries
 
 
-def load_known_failures():
-    """Test names listed as bullets under the failing-tests heading."""
+def load_known_failures(section=KNOWN_SECTION):
+    """Test names listed as bullets under a heading of the known-issues list."""
     path = ROOT / KNOWN_ISSUES
     if not path.exists():
         return {}
@@ -121,7 +122,7 @@ def load_known_failures():
     for number, line in enumerate(lines):
         underline = lines[number + 1] if number + 1 < len(lines) else ""
         if re.fullmatch(r"[-=~^]{3,}", underline.strip()):
-            inside = line.strip() == KNOWN_SECTION
+            inside = line.strip() == section
             continue
         match = re.match(r"\*\s+``([^`]+)``\s*:?\s*(.*)", line) if inside else None
         if match:
