@@ -53,7 +53,7 @@ known-issues list gives every miss with its reason.
 | recovery after a framing error or a buffer parity hit | at most 1,569 cycles added (state-buffer hit on a PRB that needs 67 swaps) | 2,000 | `make test` | `3411d1d` |
 | line and branch coverage of the RTL | 98.6 % and 98.2 %, from the 28 unit tests; the 45 top-level tests fail on Verilator alone and add no data | 90 % | `make coverage` | `effaae3` |
 | mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved, none waived) | 30, at most 2 waived | `make mutants` | `3411d1d` |
-| formal proofs | 15 of 15 pass: 11 unbounded proofs, 2 bounded proofs and 2 cover runs | every proof passes | `make formal` | `0908f7b` |
+| formal proofs | 15 of 15 pass: 11 unbounded proofs, 2 bounded proofs and 2 cover runs | every proof passes | `make formal` | `ffaaf31` |
 | clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -307.9 ps by static timing, met with 2.3 ps to spare by the layout estimate of synthesis | 1.667 ns | `make synth` | `a386e0f` |
 | layout of the 11 unit and sub-unit instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 40.3 ps, worst hold slack 15.0 ps, every routed netlist proved equal to its RTL | no negative slack, 0, 0, proved | `make pnr` | `37b9503`, `f0545ce` (ingest), `c7bd343` (enumerator) |
 | synthesized unit netlists: unit test, and reset from unknown values | both pass on `tdm_out`, `tdm_ctl`, `tdm_ingest` and `tdm_state_buf` | pass | `make pnr-gate` | `37b9503`, `f0545ce` (ingest) |
