@@ -62,11 +62,11 @@ Missed targets and missing features
   that need no search. The stage, context queue and tdm_out proofs are unbounded. The stage
   proofs run with a context queue of 4, and the stage progress proof with ``M_MAX`` 2 only.
   The formal document gives the details.
-* Coverage: ``make coverage`` has not been run since the saturation tests, the header
-  copies, the one-half correction and the recompute cap were added. Verilator records no
-  count inside the clamp functions or for the case items of the package functions, so the
-  saturation in every stage is shown by the tests that count it (coverage document,
-  section "Saturation").
+* Coverage: the 45 top-level tests fail on Verilator alone (section "Failing on Verilator
+  only"), so the figures of ``make coverage`` at commit ``effaae3``, 98.6% of lines and 98.2%
+  of branches, come from the 28 unit tests. Verilator records no count inside the clamp
+  functions or for the case items of the package functions, so the saturation in every stage
+  is shown by the tests that count it (coverage document, section "Saturation").
 
 Weaknesses found by review or probes
 ------------------------------------
