@@ -69,6 +69,9 @@ module tdm_llr_lane
   // Keep signed values in unpacked arrays, and the real and imaginary parts of T and R apart. Tools
   // differ on the signedness of an element of a packed array of a signed type or of a packed struct
   // member, and the extensions, products and comparisons below depend on it.
+  // Cast both operands of a signed product to the product width as well. Inside the full top, the
+  // model that Verilator builds otherwise multiplies operands that the context widens as if they
+  // were unsigned.
 
   // Back-mapping, with two copies of T and of every symbol for each row of T
   sym_t v_1[MAX_LAYERS][MAX_LAYERS][2][2];
@@ -194,10 +197,10 @@ module tdm_llr_lane
     if (advance) begin
       for (int j = 0; j < MAX_LAYERS; j++) begin
         for (int k = 0; k < MAX_LAYERS; k++) begin
-          tv_2[j][k][0] <= t_re_1[j][k][0] * v_1[j][k][0][0];
-          tv_2[j][k][1] <= t_im_1[j][k][0] * v_1[j][k][0][1];
-          tv_2[j][k][2] <= t_re_1[j][k][1] * v_1[j][k][1][1];
-          tv_2[j][k][3] <= t_im_1[j][k][1] * v_1[j][k][1][0];
+          tv_2[j][k][0] <= p_t'(t_re_1[j][k][0]) * p_t'(v_1[j][k][0][0]);
+          tv_2[j][k][1] <= p_t'(t_im_1[j][k][0]) * p_t'(v_1[j][k][0][1]);
+          tv_2[j][k][2] <= p_t'(t_re_1[j][k][1]) * p_t'(v_1[j][k][1][1]);
+          tv_2[j][k][3] <= p_t'(t_im_1[j][k][1]) * p_t'(v_1[j][k][1][0]);
         end
       end
     end
@@ -281,10 +284,10 @@ module tdm_llr_lane
         logic [3:0] part_bits[2];
         for (int k = 0; k < MAX_LAYERS; k++) begin
           if (k >= j) begin
-            rp_8[j][k][0] <= r_re_7[j][k] * ucr_7[j][k][0];
-            rp_8[j][k][1] <= r_im_7[j][k] * ucr_7[j][k][1];
-            rp_8[j][k][2] <= r_re_7[j][k] * ucr_7[j][k][1];
-            rp_8[j][k][3] <= r_im_7[j][k] * ucr_7[j][k][0];
+            rp_8[j][k][0] <= rp_t'(r_re_7[j][k]) * rp_t'(ucr_7[j][k][0]);
+            rp_8[j][k][1] <= rp_t'(r_im_7[j][k]) * rp_t'(ucr_7[j][k][1]);
+            rp_8[j][k][2] <= rp_t'(r_re_7[j][k]) * rp_t'(ucr_7[j][k][1]);
+            rp_8[j][k][3] <= rp_t'(r_im_7[j][k]) * rp_t'(ucr_7[j][k][0]);
           end else begin
             for (int product = 0; product < 4; product++) begin
               rp_8[j][k][product] <= '0;
@@ -372,8 +375,8 @@ module tdm_llr_lane
         upper = e_13[term][E_W-1:E_HALF_W];
         lower = {1'b0, e_13[term][E_HALF_W-1:0]};
         lower_square = e_13[term][E_HALF_W-1:0] * e_13[term][E_HALF_W-1:0];
-        high_14[term] <= upper * upper;
-        cross_14[term] <= upper * lower;
+        high_14[term] <= cross_t'(upper) * cross_t'(upper);
+        cross_14[term] <= cross_t'(upper) * cross_t'(lower);
         low_14[term] <= (LOW_W + 4)'(LOW_W'(lower_square >> 4));
       end
       for (int j = 0; j < MAX_LAYERS; j++) begin
