@@ -22,12 +22,7 @@ Failing on Verilator only
 ``make coverage`` reads this section as well, and ``make test`` does not, so every test listed here must
 still pass bit-exact on the main simulator. An entry may be a pattern (``top_*``).
 
-* ``top_*``: every top-level test gives LLR bytes that differ from the model when Verilator
-  runs the whole top, while the main simulator gives the model's bytes and every unit test
-  passes on both. Verilator 5.052 builds some signed products and extensions of elements of
-  packed signed arrays as unsigned, and only in a large build: the search enumerator and
-  the LLR lanes were rewritten to avoid it, and the construct that still differs at the
-  top has not been found. Coverage is therefore merged from the unit tests alone.
+There are no tests that fail on Verilator alone.
 
 Missed targets and missing features
 -----------------------------------
