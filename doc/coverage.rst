@@ -196,13 +196,17 @@ rotation" (tdm_lll) and "Reciprocal square root". The tdm_qr checker asserts the
 Results
 -------
 
-The figures below were measured by ``make coverage JOBS=5`` at commit ``effaae3``, over the 73
-registered simulator tests. The 28 unit tests passed and added their data. The 45 top-level tests
-failed under Verilator with LLR bytes that differ from the model, although they pass on the main
-simulator, so they added no data. The known-issues document lists them in the section "Failing on
-Verilator only", which ``make coverage`` reads, so the figures below come from the unit tests
-alone. The branch counts differ from those of earlier runs because Verilator counts the branches of
-the pipelined RTL differently.
+The figures below were measured by ``make coverage JOBS=8`` at commit ``bb00230``, over the 73
+registered simulator tests. Every test passed under Verilator and added its data, and every cover
+point was hit.
+
+Before that commit the top-level tests failed under Verilator with LLR bytes that differ from the
+model, although they passed on the main simulator. Verilator 5.052 built three kinds of signed
+products as unsigned when the whole top was compiled, while the same modules compiled alone came out
+right: the square of the residual halves in the search enumerator, and products in the LLR lanes
+whose operands the assignment widens. The enumerator now squares the magnitude, and every signed
+product of the LLR lanes casts both operands to the product width, which the language rules already
+imply. Both changes leave the output of the main simulator unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -216,19 +220,19 @@ the pipelined RTL differently.
      - 182 of 182 (100%)
    * - ctl
      - 445 of 447 (99.6%)
-     - 164 of 164 (100%)
+     - 524 of 526 (99.6%)
    * - ingest
-     - 630 of 637 (98.9%)
-     - 344 of 347 (99.1%)
+     - 631 of 637 (99.1%)
+     - 721 of 727 (99.2%)
    * - lll
      - 668 of 689 (97.0%)
      - 783 of 812 (96.4%)
    * - llr
      - 531 of 531 (100%)
-     - 294 of 294 (100%)
+     - 676 of 676 (100%)
    * - out
      - 156 of 156 (100%)
-     - 54 of 54 (100%)
+     - 185 of 185 (100%)
    * - pkg
      - 6 of 18 (33.3%)
      - none
@@ -236,14 +240,14 @@ the pipelined RTL differently.
      - 558 of 565 (98.8%)
      - 656 of 666 (98.5%)
    * - search
-     - 1,075 of 1,086 (99.0%)
-     - 1,265 of 1,292 (97.9%)
+     - 1,084 of 1,095 (99.0%)
+     - 1,273 of 1,297 (98.1%)
    * - state_buf
      - 89 of 89 (100%)
      - 108 of 108 (100%)
    * - all RTL
-     - 4,323 of 4,383 (98.6%)
-     - 3,850 of 3,919 (98.2%)
+     - 4,333 of 4,392 (98.7%)
+     - 5,108 of 5,179 (98.6%)
 
 In an earlier run over 62 tests, every one of them passing, every cover point was hit except ``c_swap_cap_3``, because the random jobs of
 ``top_lll_random`` drew no swap cap of 3 with their seed. ``top_swap_cap`` has since added a job with

@@ -57,11 +57,9 @@ Missed targets and missing features
   that need no search. The stage, context queue and tdm_out proofs are unbounded. The stage
   proofs run with a context queue of 4, and the stage progress proof with ``M_MAX`` 2 only.
   The formal document gives the details.
-* Coverage: the 45 top-level tests fail on Verilator alone (section "Failing on Verilator
-  only"), so the figures of ``make coverage`` at commit ``effaae3``, 98.6% of lines and 98.2%
-  of branches, come from the 28 unit tests. Verilator records no count inside the clamp
-  functions or for the case items of the package functions, so the saturation in every stage
-  is shown by the tests that count it (coverage document, section "Saturation").
+* Coverage: Verilator records no count inside the clamp functions or for the case items of
+  the package functions, so the saturation in every stage is shown by the tests that count it
+  (coverage document, section "Saturation").
 
 Weaknesses found by review or probes
 ------------------------------------
@@ -71,12 +69,13 @@ Weaknesses found by review or probes
   end cannot name the PRB, and the REs of that PRB wait for a context until software aborts
   the job. Any two errors in one header word are survived (design review RV-3). Because of
   this hang, release 1.0 is not marked.
-* Verilator and the main simulator read some signed arithmetic on elements of packed arrays
-  differently (section "Failing on Verilator only" above). The main simulator follows the
-  language rules and matches the model. Whether synthesis reads every such construct as the
-  main simulator does is shown only where a netlist was simulated or proved against the
-  RTL: the unit netlists of ``make pnr-gate`` and the laid-out instances of ``make pnr``. No
-  netlist of tdm_qr, tdm_lll, the search rotation or tdm_llr has been simulated.
+* Verilator 5.052 built some signed products as unsigned when it compiled the whole top, so
+  every top-level test failed under ``make coverage`` until the search enumerator and the LLR
+  lanes were rewritten to avoid the construct (coverage document, section "Results"). The
+  main simulator matched the model throughout. How synthesis reads the same constructs is
+  shown only where a netlist was simulated or proved against the RTL: the unit netlists of
+  ``make pnr-gate`` and the laid-out instances of ``make pnr``. No netlist of tdm_qr,
+  tdm_lll, the search rotation or tdm_llr has been simulated.
 * One correction towards one half is not enough for every PRB. A rank-deficient 6-layer
   PRB with diagonals near the pivot floor needs a second one, so its reduced basis is not
   size reduced to one half. tdm_lll flags such a PRB as ``residual``, and the LLL checker

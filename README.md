@@ -51,7 +51,7 @@ known-issues list gives every miss with its reason.
 | recovery after an abort | at most 1,223 cycles | 2,000 | `make test` | `3411d1d` |
 | recovery after a bad descriptor | 26 cycles | 2,000 | `make test` | `3411d1d` |
 | recovery after a framing error or a buffer parity hit | at most 1,569 cycles added (state-buffer hit on a PRB that needs 67 swaps) | 2,000 | `make test` | `3411d1d` |
-| line and branch coverage of the RTL | 98.6 % and 98.2 %, from the 28 unit tests; the 45 top-level tests fail on Verilator alone and add no data | 90 % | `make coverage` | `effaae3` |
+| line and branch coverage of the RTL | 98.7 % and 98.6 %, every test passing under Verilator | 90 % | `make coverage` | `bb00230` |
 | mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved, none waived) | 30, at most 2 waived | `make mutants` | `3411d1d` |
 | formal proofs | 15 of 15 pass: 11 unbounded proofs, 2 bounded proofs and 2 cover runs | every proof passes | `make formal` | `ffaaf31` |
 | clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -307.9 ps by static timing, met with 2.3 ps to spare by the layout estimate of synthesis | 1.667 ns | `make synth` | `a386e0f` |
