@@ -337,8 +337,9 @@ minutes on 3 threads and peaked at 6.6 GB.
 top adds 356 cells and 25.9 um2. Keeping the parts costs some area, because synthesis cannot optimize
 across their borders. The same run with no part kept (``make synth-search-parts SEARCH_PARTS=``, on the
 same RTL) gives 1,913,938 cells, 481,396 registers and 387,629.3 um2 for the unit, so the table is 3.6%
-high in cells and 1.0% in area. The unit is much smaller than in the ``make synth`` run above (472,155.5
-um2 at commit ``effd637``), mainly because its context queues have since dropped 65 macros (98,632 um2).
+high in cells and 1.0% in area. The unit is much smaller than before the pipelining (472,155.5 um2 in
+``make synth`` at commit ``effd637``), mainly because its context queues have since dropped 65 macros
+(98,632 um2).
 
 The 16 stages take 92% of the area, about 22,500 um2 each, and the front end with its banks 7.1%. The
 context queues are the largest part, and almost all of their area is their 62 macros of 64 by 256 bits
