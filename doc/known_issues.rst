@@ -35,7 +35,10 @@ Missed targets and missing features
   high fan-out nets ahead of the partial products, and would pass with them buffered. The
   quarter products of the gain in tdm_llr (``u_soft.mant_1`` to ``u_soft.quarter_2``, -200.3 ps)
   miss by about 100 ps even with their nets buffered. The implementation document, section
-  "Failing paths", lists every group with its figure and cause.
+  "Failing paths", lists every group with its figure and cause. The later changes of the
+  enumerator's square, the LLR lane products and the flush rule of tdm_lll were not
+  synthesized in the whole design again. The enumerator alone was laid out after its change
+  (``search_expand``, 94.4 ps of setup slack at the slow corner).
 * Layout: the parts of the large units that are past 40,000 cells are not laid out
   (``tdm_qr_column``, ``tdm_lll_sr``, ``tdm_lll_rot``, ``tdm_search_rotate``, and every part of
   ``tdm_llr``), because no parameter of theirs brings them under the limit without narrowing
