@@ -169,8 +169,8 @@ the RTL did not change, because synthesis sizes cells against its own estimate.
 The clock is met by the layout estimate in both runs and missed by static timing before layout in both.
 The known-issues list records the miss with these figures. Three later changes were not synthesized in
 the whole design: the square of the error magnitude in the enumerator, the operand casts of the LLR lane
-products and the flush rule of tdm_lll. The first two leave the multipliers and their registers as they
-were, and the enumerator was laid out again after its change (see the layout section).
+products and the flush rule of tdm_lll. The first two put no logic beside a product, and the enumerator was
+laid out again after its change (see the layout section).
 
 Reading the figures
 ~~~~~~~~~~~~~~~~~~~
