@@ -309,7 +309,8 @@ following figures.
      - 0 (met)
 
 ``make throughput`` at commit ``80a6ab0``, after the flush rule that keeps finished work
-after a parity hit, gave the same figures.
+after a parity hit, and at commit ``928f602``, after the rewrites of the enumerator's square
+and of the LLR lane products, gave the same figures, again with all 39,312 REs bit-exact.
 
 The busy counters count only the cycles in which a unit computes or writes its result, as
 the interface document defines them. An earlier count that included the cycles in which a

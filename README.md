@@ -43,17 +43,17 @@ known-issues list gives every miss with its reason.
 
 | target | figure | limit | measured by | commit |
 |---|---|---|---|---|
-| cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB | 5.782 | at most 6.0 | `make throughput` | `a386e0f` |
-| preprocessing cycles per PRB, same run | 664.3 | at most 800 | `make throughput` | `a386e0f` |
-| tightened REs, same run | 0 | 0 | `make throughput` | `a386e0f` |
+| cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB | 5.782 | at most 6.0 | `make throughput` | `928f602` |
+| preprocessing cycles per PRB, same run | 664.3 | at most 800 | `make throughput` | `928f602` |
+| tightened REs, same run | 0 | 0 | `make throughput` | `928f602` |
 | RTL LLRs against the bit-true model | bit-exact on every test | bit-exact | `make test` | `bb00230` |
 | hard-decision BER against QRM-MLD, 48,000 vectors per point | missed at 8x8 64QAM 23 dB (103 model errors, none from QRM-MLD, in 2,304,000 bits); not resolved at the other five points, where neither detector erred | 1.5x at 4x4, 4x at 8x8 | `make accuracy` | `8999a51` |
 | recovery after an abort | at most 1,223 cycles | 2,000 | `make test` | `bb00230` |
 | recovery after a bad descriptor | 26 cycles | 2,000 | `make test` | `bb00230` |
 | recovery after a framing error or a buffer parity hit | at most 1,569 cycles added (state-buffer hit on a PRB that needs 67 swaps) | 2,000 | `make test` | `bb00230` |
 | line and branch coverage of the RTL | 98.7 % and 98.6 %, every test passing under Verilator | 90 % | `make coverage` | `bb00230` |
-| mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved, none waived) | 30, at most 2 waived | `make mutants` | `3411d1d` |
-| formal proofs | 15 of 15 pass: 11 unbounded proofs, 2 bounded proofs and 2 cover runs | every proof passes | `make formal` | `ffaaf31` |
+| mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved, none waived) | 30, at most 2 waived | `make mutants` | `928f602` |
+| formal proofs | 15 of 15 pass: 11 unbounded proofs, 2 bounded proofs and 2 cover runs | every proof passes | `make formal` | `928f602` |
 | clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -307.9 ps by static timing, met with 2.3 ps to spare by the layout estimate of synthesis | 1.667 ns | `make synth` | `a386e0f` |
 | layout of the 11 unit and sub-unit instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 40.3 ps, worst hold slack 15.0 ps, every routed netlist proved equal to its RTL | no negative slack, 0, 0, proved | `make pnr` | `37b9503`, `f0545ce` (ingest), `c7bd343` (enumerator) |
 | synthesized unit netlists: unit test, and reset from unknown values | both pass on `tdm_out`, `tdm_ctl`, `tdm_ingest` and `tdm_state_buf` | pass | `make pnr-gate` | `37b9503`, `f0545ce` (ingest) |
