@@ -74,6 +74,21 @@ class Tally:
             self.histograms[key] = self.histograms.get(key, 0) + value
 
 
+def chunk_seed(seed, index):
+    return seed * 100003 + index
+
+
+def draw_case(point, seed, draw, chunk=50):
+    # replay the chunk that holds the draw up to that draw
+    layers, _, ebn0 = point
+    rng = np.random.default_rng(chunk_seed(seed, draw // chunk))
+    job = point_job(point, 0)
+    for _ in range(draw % chunk + 1):
+        H = stimulus.rayleigh_channel(rng, layers)
+        case = stimulus.transmit(rng, H, job, ebn0, RE_PER_CHANNEL)
+    return case
+
+
 def run_chunk(point, seed, channels, c_values, with_qrm, cfg=None):
     # every C value and the baseline see the same channels and noise
     layers, mod, ebn0 = point
@@ -127,7 +142,7 @@ def run_point(point, seed, channels, c_values, with_qrm, workers=None, chunk=50,
     index = 0
     while left > 0:
         size = min(chunk, left)
-        chunks.append((point, seed * 100003 + index, size, c_values, with_qrm, cfg))
+        chunks.append((point, chunk_seed(seed, index), size, c_values, with_qrm, cfg))
         left -= size
         index += 1
     total = Tally()
