@@ -25,7 +25,7 @@ def _round_half_up(x):
     return np.floor(x + 0.5)
 
 
-def sorted_qr(A, floor=2.0 ** -10):
+def sorted_qr(A, floor=2.0 ** -18):
     # MGS picking the remaining column of smallest norm, ties to the lowest index
     A = np.array(A, dtype=complex)
     rows, cols = A.shape
