@@ -26,7 +26,12 @@ def main():
     parser.add_argument("--channels", type=int, help="channel draws per point, 16 REs each")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--workers", type=int)
+    parser.add_argument("--point", action="append", help="run only this point, for example '8x8 64QAM 23 dB'")
     arguments = parser.parse_args()
+    names = [sweep.point_name(point) for point in sweep.POINTS]
+    for name in arguments.point or []:
+        if name not in names:
+            parser.error(f"unknown point {name!r}, expected one of: {', '.join(names)}")
     channels = arguments.channels or (3000 if arguments.full else 6)
 
     print(f"accuracy: bit-true model (M = {sweep.DETECTOR_M}, adaptive, LLL delta = "
@@ -39,6 +44,8 @@ def main():
     thin = []
     bounds = []
     for point in sweep.POINTS:
+        if arguments.point and sweep.point_name(point) not in arguments.point:
+            continue
         layers, mod, _ = point
         c = sweep.OPERATING_C[point]
         start = time.monotonic()
