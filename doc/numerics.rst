@@ -215,11 +215,12 @@ For ``k = 0 .. L-1``:
    The diagonal is ``R[k][k] = sat(rnd(xn * m, 31 - e), 18) + j0`` and its reciprocal is
    ``rcp[k] = {mant = m, shift = e - 14}``.
 4. The unit column is ``q[row] = sat(rnd(A[row][p] * m, e - 1), 18)`` per part, s18.16.
-5. For every remaining column ``c`` (not yet picked), in any order:
-   ``r = sat(rnd(sum over rows of cmulc(q[row], A[row][c]), 18), 18)`` is stored as
-   ``R[k][pos(c)]``, where ``pos(c)`` is the sorted position that ``c`` will get. Then
-   every row is updated as ``A[row][c] = sat(A[row][c] - rnd(cmul(q[row], r), 14), 18)``
-   per part.
+5. For every remaining column ``c`` (not yet picked), in any order, let
+   ``p = sum over rows of cmulc(q[row], A[row][c])`` (exact, .30). Then
+   ``r = sat(rnd(p, 18), 18)`` is stored as ``R[k][pos(c)]``, where ``pos(c)`` is the
+   sorted position that ``c`` will get. The update uses the projection with two more
+   fraction bits, ``rf = rnd(p, 16)`` (s20.14), and every row is updated as
+   ``A[row][c] = sat(A[row][c] - rnd(cmul(q[row], rf), 16), 18)`` per part.
 6. ``Qh[k][a] = conj(q[a])`` for ``a < 8``.
 
 Entries of ``R`` below the diagonal, and all rows, columns and entries at or above ``L``,
@@ -272,10 +273,23 @@ for these values and takes their low 18 bits.
    * - ``r`` (step 5)
      - below 92,800
      - ``|q| <= 65,544`` as a vector, so ``|r| <= 65,544 * sqrt(n) / 2^18``
+   * - ``rf`` (step 5)
+     - below 371,200
+     - four times ``r``, against the limit of 524,287 of 20 bits
 
 The limit of 18 bits is 131,071, so every bound has a margin of at least 29 %. Only the
 column update of step 5 and the shift vector ``s`` can saturate, and the unit testbench of
 tdm_qr drives both into saturation in each direction.
+
+The update of step 5 must not use the stored ``r``. Rounded to .12, ``r`` is off by up
+to 2 LSB of ``A`` along the unit column ``q``, and that error stays in the residual of
+every later column. On an ill-conditioned channel the last pivot has a residual norm of
+only a few hundred LSB (about 180 in the two draws of the directed accuracy case, where
+the condition numbers of ``H`` are 135 and 284), so its unit column, and with it the last
+row of ``Qh``, picks up a few percent of the earlier columns. The effective noise on the
+last component of ``y0`` was then 7 to 9 times the channel noise, and 4 REs of those
+draws lost 24 to 28 of their 48 bits. With ``rf`` the excess falls to about 2.6 times
+the noise on the same draws, and the detector makes no error there.
 
 Complex LLL (tdm_lll)
 ---------------------

@@ -31,21 +31,26 @@ module tdm_qr_column
   output logic                 busy
 );
 
-  localparam int unsigned PROD_W = 2 * VAL_W;
   // Every partial sum of a projection is at most |q| |a| < 2.5e10 in magnitude, so 36 bits hold
   // each level of its tree.
   localparam int unsigned DOT_W = 36;
   localparam int unsigned DOT_LEVELS = $clog2(ROWS);
   localparam int unsigned R_SHIFT = 18;
-  localparam int unsigned UPD_SHIFT = 14;
-  localparam int unsigned UPD_W = PROD_W + 2 - UPD_SHIFT;
+  localparam int unsigned PROJ_SHIFT = 16;
+  localparam int unsigned PROJ_W = VAL_W + 2;
+  localparam int unsigned UPD_SHIFT = 16;
+  localparam int unsigned UPD_PROD_W = VAL_W + PROJ_W;
+  localparam int unsigned UPD_W = UPD_PROD_W + 2 - UPD_SHIFT;
   localparam int unsigned NEW_W = UPD_W + 1;
   localparam int unsigned SQ_TERMS = 2 * ROWS;
   localparam int unsigned SQ_LEVELS = $clog2(SQ_TERMS);
   localparam logic signed [DOT_W-1:0] R_ROUND = DOT_W'(1 << (R_SHIFT - 1));
-  localparam logic signed [PROD_W:0] UPD_ROUND = 1 << (UPD_SHIFT - 1);
+  localparam logic signed [DOT_W-1:0] PROJ_ROUND = DOT_W'(1 << (PROJ_SHIFT - 1));
+  localparam logic signed [UPD_PROD_W:0] UPD_ROUND = 1 << (UPD_SHIFT - 1);
   localparam int unsigned SPLIT_W = VAL_W / 2;
   localparam int unsigned PART_W = VAL_W + SPLIT_W + 1;
+  localparam int unsigned PROJ_SPLIT_W = PROJ_W / 2;
+  localparam int unsigned PROJ_PART_W = VAL_W + PROJ_SPLIT_W + 1;
   localparam int unsigned GROUPS = 4;
 
   // Stage valid bits, from the issue register to the norm
@@ -60,8 +65,16 @@ module tdm_qr_column
     $error("column pipeline has %0d stages, expected %0d", ST_NORM + 1, STAGES);
   end
 
-  typedef logic signed [PROD_W:0] pair_t;
+  typedef logic signed [UPD_PROD_W:0] pair_t;
   typedef logic signed [DOT_W-1:0] dot_t;
+  typedef logic signed [PROJ_W-1:0] projection_t;
+  typedef logic signed [PROJ_PART_W-1:0] projection_part_t;
+  typedef projection_part_t [1:0] projection_pair_t;
+
+  typedef struct packed {
+    projection_t re;
+    projection_t im;
+  } projection_cval_t;
   typedef logic signed [UPD_W-1:0] correction_t;
   typedef logic signed [PART_W-1:0] part_t;
   typedef part_t [1:0] part_pair_t;
@@ -81,6 +94,16 @@ module tdm_qr_column
                                                input logic signed [VAL_W-1:0] second);
     split_product[0] = part_t'(first) * part_t'({1'b0, second[SPLIT_W-1:0]});
     split_product[1] = part_t'(first) * part_t'(signed'(second[VAL_W-1:SPLIT_W]));
+  endfunction
+
+  function automatic projection_pair_t split_update(input logic signed [VAL_W-1:0] first,
+                                                    input projection_t second);
+    split_update[0] = projection_part_t'(first) * projection_part_t'({1'b0, second[PROJ_SPLIT_W-1:0]});
+    split_update[1] = projection_part_t'(first) * projection_part_t'(signed'(second[PROJ_W-1:PROJ_SPLIT_W]));
+  endfunction
+
+  function automatic pair_t join_update(input projection_pair_t parts);
+    return (pair_t'(parts[1]) <<< PROJ_SPLIT_W) + pair_t'(parts[0]);
   endfunction
 
   function automatic dot_t join_parts(input part_pair_t parts);
@@ -169,34 +192,39 @@ module tdm_qr_column
     end
   end
 
-  // Round the projection, one copy per group of rows. It stays below 92,800 in magnitude, so it never
-  // saturates.
-  tdm_cval_t [GROUPS-1:0] r_reg;
+  // Round the projection for R, and once more with two more fraction bits, one copy per group of
+  // rows, for the update. The update uses the finer value because rounding it to the format of R
+  // leaves up to 2 LSB of every earlier unit column in the residual, which swamps the last pivot of
+  // an ill-conditioned channel. Neither value can saturate (below 92,800 and 371,200).
+  tdm_cval_t r_reg;
+  projection_cval_t [GROUPS-1:0] projection;
 
   always_ff @(posedge clk) begin
+    r_reg.re <= VAL_W'((dot_sum[DOT_LEVELS][0][0] + R_ROUND) >>> R_SHIFT);
+    r_reg.im <= VAL_W'((dot_sum[DOT_LEVELS][0][1] + R_ROUND) >>> R_SHIFT);
     for (int group = 0; group < GROUPS; group++) begin
-      r_reg[group].re <= VAL_W'((dot_sum[DOT_LEVELS][0][0] + R_ROUND) >>> R_SHIFT);
-      r_reg[group].im <= VAL_W'((dot_sum[DOT_LEVELS][0][1] + R_ROUND) >>> R_SHIFT);
+      projection[group].re <= PROJ_W'((dot_sum[DOT_LEVELS][0][0] + PROJ_ROUND) >>> PROJ_SHIFT);
+      projection[group].im <= PROJ_W'((dot_sum[DOT_LEVELS][0][1] + PROJ_ROUND) >>> PROJ_SHIFT);
     end
   end
 
   assign r_valid = valid[ST_R];
   assign r_col = col[ST_R];
-  assign r_value = r_reg[0];
+  assign r_value = r_reg;
   assign update_col = col[ST_R];
 
   // Partial products of q and the projection, with the column read again
-  part_pair_t [ROWS-1:0][3:0] update_part;
+  projection_pair_t [ROWS-1:0][3:0] update_part;
   tdm_cval_t [ROWS-1:0] update_column;
 
   for (genvar row = 0; row < ROWS; row++) begin : g_update
     localparam int unsigned GROUP = row / (ROWS / GROUPS);
 
     always_ff @(posedge clk) begin
-      update_part[row][0] <= split_product(unit_update[row].re, r_reg[GROUP].re);
-      update_part[row][1] <= split_product(unit_update[row].im, r_reg[GROUP].im);
-      update_part[row][2] <= split_product(unit_update[row].re, r_reg[GROUP].im);
-      update_part[row][3] <= split_product(unit_update[row].im, r_reg[GROUP].re);
+      update_part[row][0] <= split_update(unit_update[row].re, projection[GROUP].re);
+      update_part[row][1] <= split_update(unit_update[row].im, projection[GROUP].im);
+      update_part[row][2] <= split_update(unit_update[row].re, projection[GROUP].im);
+      update_part[row][3] <= split_update(unit_update[row].im, projection[GROUP].re);
     end
   end
 
@@ -210,9 +238,9 @@ module tdm_qr_column
 
   always_ff @(posedge clk) begin
     for (int row = 0; row < ROWS; row++) begin
-      correction[row][0] <= UPD_W'((pair_t'(join_parts(update_part[row][0])) - pair_t'(join_parts(update_part[row][1]))
+      correction[row][0] <= UPD_W'((join_update(update_part[row][0]) - join_update(update_part[row][1])
                                     + UPD_ROUND) >>> UPD_SHIFT);
-      correction[row][1] <= UPD_W'((pair_t'(join_parts(update_part[row][2])) + pair_t'(join_parts(update_part[row][3]))
+      correction[row][1] <= UPD_W'((join_update(update_part[row][2]) + join_update(update_part[row][3])
                                     + UPD_ROUND) >>> UPD_SHIFT);
     end
     round_column <= update_column;

@@ -141,12 +141,14 @@ def qr(H, nvar, job, erased=False):
                 prod = cmulc(q[row], A[row][col])
                 acc_re += prod[0]
                 acc_im += prod[1]
-            r = (sat(rnd(acc_re, 18), VAL_W), sat(rnd(acc_im, 18), VAL_W))
-            off_diag[(k, col)] = r
+            off_diag[(k, col)] = (sat(rnd(acc_re, 18), VAL_W), sat(rnd(acc_im, 18), VAL_W))
+
+            # remove the projection with two more fraction bits than the stored R
+            r = (rnd(acc_re, 16), rnd(acc_im, 16))
             for row in range(rows):
                 prod = cmul(q[row], r)
-                A[row][col] = (sat(A[row][col][0] - rnd(prod[0], 14), VAL_W),
-                               sat(A[row][col][1] - rnd(prod[1], 14), VAL_W))
+                A[row][col] = (sat(A[row][col][0] - rnd(prod[0], 16), VAL_W),
+                               sat(A[row][col][1] - rnd(prod[1], 16), VAL_W))
 
     # place R by sorted position
     position = {layer: k for k, layer in enumerate(perm)}

@@ -156,9 +156,11 @@ def test_qr_reconstructs_scaled_channel():
         assert np.allclose(Qh, (Q_ext * signs[None, :]).conj().T[:, :8], atol=5e-3)
         norms = np.linalg.norm(H_ext, axis=0)
         assert np.allclose(np.abs(np.diag(R)), np.diag(np.abs(R_ref)), atol=2e-3)
+        # allow the error of rsqrt and the rounding of the diagonal to .12
         for k in range(layers):
             mant, shift = state.rcp[k]
-            assert abs(mant * 2.0 ** -(15 + shift) * R[k, k].real - 1) < 1e-3
+            bound = 1e-4 + 0.5 / state.R[k, k, 0]
+            assert abs(mant * 2.0 ** -(15 + shift) * R[k, k].real - 1) < bound
         assert state.rank_def == 0
         assert norms.shape == (layers,)
 
