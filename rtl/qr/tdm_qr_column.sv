@@ -49,8 +49,7 @@ module tdm_qr_column
   localparam logic signed [UPD_PROD_W:0] UPD_ROUND = 1 << (UPD_SHIFT - 1);
   localparam int unsigned SPLIT_W = VAL_W / 2;
   localparam int unsigned PART_W = VAL_W + SPLIT_W + 1;
-  localparam int unsigned PROJ_SPLIT_W = PROJ_W / 2;
-  localparam int unsigned PROJ_PART_W = VAL_W + PROJ_SPLIT_W + 1;
+  localparam int unsigned PROJ_PART_W = PROJ_W + SPLIT_W + 1;
   localparam int unsigned GROUPS = 4;
 
   // Stage valid bits, from the issue register to the norm
@@ -96,14 +95,14 @@ module tdm_qr_column
     split_product[1] = part_t'(first) * part_t'(signed'(second[VAL_W-1:SPLIT_W]));
   endfunction
 
-  function automatic projection_pair_t split_update(input logic signed [VAL_W-1:0] first,
-                                                    input projection_t second);
-    split_update[0] = projection_part_t'(first) * projection_part_t'({1'b0, second[PROJ_SPLIT_W-1:0]});
-    split_update[1] = projection_part_t'(first) * projection_part_t'(signed'(second[PROJ_W-1:PROJ_SPLIT_W]));
+  function automatic projection_pair_t split_update(input projection_t first,
+                                                    input logic signed [VAL_W-1:0] second);
+    split_update[0] = projection_part_t'(first) * projection_part_t'({1'b0, second[SPLIT_W-1:0]});
+    split_update[1] = projection_part_t'(first) * projection_part_t'(signed'(second[VAL_W-1:SPLIT_W]));
   endfunction
 
   function automatic pair_t join_update(input projection_pair_t parts);
-    return (pair_t'(parts[1]) <<< PROJ_SPLIT_W) + pair_t'(parts[0]);
+    return (pair_t'(parts[1]) <<< SPLIT_W) + pair_t'(parts[0]);
   endfunction
 
   function automatic dot_t join_parts(input part_pair_t parts);
@@ -221,10 +220,10 @@ module tdm_qr_column
     localparam int unsigned GROUP = row / (ROWS / GROUPS);
 
     always_ff @(posedge clk) begin
-      update_part[row][0] <= split_update(unit_update[row].re, projection[GROUP].re);
-      update_part[row][1] <= split_update(unit_update[row].im, projection[GROUP].im);
-      update_part[row][2] <= split_update(unit_update[row].re, projection[GROUP].im);
-      update_part[row][3] <= split_update(unit_update[row].im, projection[GROUP].re);
+      update_part[row][0] <= split_update(projection[GROUP].re, unit_update[row].re);
+      update_part[row][1] <= split_update(projection[GROUP].im, unit_update[row].im);
+      update_part[row][2] <= split_update(projection[GROUP].im, unit_update[row].re);
+      update_part[row][3] <= split_update(projection[GROUP].re, unit_update[row].im);
     end
   end
 
