@@ -45,6 +45,8 @@ Package contents
      - expected output REs and completion records of a job
    * - ``sweep``
      - the sweep points, the operating ``C`` table and the runs behind the two scripts
+   * - ``cases``
+     - reading and writing the directed channel cases of ``dv/tests/cases``
 
 Data conventions
 ----------------
@@ -148,7 +150,8 @@ and MMSE extension, sorted MGS, the complex LLL with the descriptor's ``delta`` 
 cap (the same loop order as the bit-true LLL), the K-best search with Schnorr-Euchner
 order and adaptive child counts, back-mapping with clipping, the exact metric and
 max-log LLRs. ``floating.complex_lll`` is also used to check the swap decisions of the
-bit-true LLL.
+bit-true LLL. The sorted MGS floors a pivot norm at 2^-18 (a diagonal of 2^-9), the same
+floor as the bit-true QR.
 
 ``floating.qrm_mld(H, y, job, m)`` is the baseline. It decomposes the channel into real
 and imaginary columns, runs a sorted real QR of the unextended channel and keeps the
@@ -186,6 +189,27 @@ Channel and received values are rounded to s16.12 and saturated to 16 bits. ``nv
 is ``sigma^2 * 2^18`` rounded and saturated to u16. The floating-point detectors get the
 unquantized values, and the bit-true model gets the quantized ones.
 
+Directed cases
+--------------
+
+A channel draw of an accuracy sweep can be kept as a directed case. ``write_case.py``
+replays the chosen draws of a sweep point (``sweep.draw_case``) and writes them to a JSON
+file in ``dv/tests/cases``, one key a line. The file names the point and seed and holds the
+job of the point at its operating ``C``, and for each draw the float and quantized channel,
+noise variance and received vectors, the sent symbols and bits, and the condition number
+of ``H``. ``cases.load_cases(path)`` returns the ``Job``, one ``stimulus.Case`` per draw and
+the file's contents. The file is generated, so you regenerate it rather than edit it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - draws
+     - command
+   * - ``accuracy_8x8_64qam_23db.json``
+     - 2615 and 2627 of 8x8 64QAM 23 dB, seed 1, condition numbers 135 and 284
+     - ``python3 dv/model/write_case.py``
+
 Running the tests
 -----------------
 
@@ -196,7 +220,9 @@ forms of the numerics document, check the QR and LLL invariants, agreement of th
 bit-true and floating-point LLL, the mapping against py3gpp ``nrSymbolModulate``, LLR
 signs against py3gpp ``nrSymbolDemodulate`` on an identity channel (QPSK and 16QAM, the
 modulations it supports), the beats, the framing rules and the job model, and they run
-both scripts below in their quick mode.
+both scripts below in their quick mode. ``test_cases.py`` replays the draws of the
+directed accuracy case from the sweep and checks that the hard decisions of the bit-true
+model equal those of the floating-point detector on every RE.
 
 The size-reduction invariant is checked on the working ``W`` of every PRB that did not
 overflow, exactly (``2|part| <= W[q][q].re``). On the
@@ -384,13 +410,16 @@ You run the full measurement with ``make accuracy``, which calls
 ``python3 dv/model/accuracy.py --full`` (3,000 channel draws or 48,000 vectors per point,
 the size of the operating-point study). ``python3 dv/model/accuracy.py --quick`` is the
 quick mode of a few seconds that the test suite runs. ``--channels``, ``--seed`` and
-``--workers`` are also accepted. The bound of an unresolved point is the rule-of-three
+``--workers`` are also accepted, and ``--point`` (for example ``--point "8x8 64QAM 23 dB"``)
+runs the named points only. The bound of an unresolved point is the rule-of-three
 bound, the BER below which both detectors lie with 95 % confidence (3 over the bit count).
 
-The results below were measured with ``make accuracy`` (seed 1, 48,000 vectors per point,
-run as ``accuracy.py --full --workers 4``, 8 minutes on a shared 8-core machine). The
-channel draws are those of the operating-point study. The bit-true model includes the
-one-half correction of the final size reduction.
+The results below were measured with ``make accuracy`` at commit ``b4b1241`` (seed 1,
+48,000 vectors per point, run as ``accuracy.py --full --workers 3``, 11 minutes on a
+shared 8-core machine). The channel draws are those of the operating-point study. The
+bit-true model includes the one-half correction of the final size reduction and the QR
+column update with the finer projection (numerics document, section "Sorted modified
+Gram-Schmidt"). Later commits changed no part of the model that these runs use.
 
 .. list-table::
    :header-rows: 1
@@ -453,22 +482,29 @@ one-half correction of the final size reduction.
      - 4.0
      - 128
      - 2,304,000
-     - 103
      - 0
-     - unbounded (model BER 4.5e-5)
+     - 0
+     - BER of both below 1.3e-6
      - 4
-     - missed
+     - unresolved
 
-At five points neither detector erred, so the ratio is not resolved there. The table gives
-the bound instead, and more vectors are needed before those points can be called met. At
-8x8 64QAM 23 dB the target is missed. The 103 model errors fall
-in 4 REs of 2 channel draws (draws 2615 and 2627, with condition numbers of ``H`` of 135
-and 284), each of those REs losing 24 to 28 of its 48 bits. On the same draws the
-floating-point detector with the same ``M``, ``C`` and LLL, and QRM-MLD, make no error,
-and the bit-true model with fixed expansion makes the same errors. The loss therefore
-comes from the fixed-point arithmetic of the detector on ill-conditioned channels, and
-not from the choice of ``C``. The same draws give the same errors without the one-half
-correction.
+No point is missed, and at every point neither detector erred, so no ratio is resolved.
+The table gives the bound instead, and more vectors are needed before a point can be
+called met.
+
+The run before the fix (commit ``8999a51``) missed at 8x8 64QAM 23 dB with 103 model
+errors and none from QRM-MLD. They fell in 4 REs of draws 2615 and 2627, whose channels
+have condition numbers of 135 and 284, and each of those REs lost 24 to 28 of its 48 bits.
+The floating-point detector with the same ``M``, ``C`` and LLL made no error on those
+draws. Traced unit by unit, the bit-true and floating-point values agreed to rounding up
+to the last row of ``Qh``, which was off by 2,100 and 3,400 LSB (a few percent of a unit
+vector). The QR column update removed the projection rounded to the .12 format of ``R``,
+and that rounding left a part of every earlier unit column in the residual of the last
+pivot, whose norm was only about 180 LSB of ``A``. The effective noise on the last
+component of ``y0`` was 7 to 9 times the channel noise. With the update using two more
+fraction bits, the excess falls to about 2.6 times the noise on the same draws and both
+draws decide every bit as the floating-point detector does. The draws are kept as the
+directed case ``accuracy_8x8_64qam_23db.json``.
 
 An earlier run, with the QR pivot floor at a diagonal of 2^-5, missed at 8x8 64QAM 23 dB
 with 62 model errors and none from QRM-MLD. The errors came from two channel draws that
