@@ -66,7 +66,8 @@ and the noise rows of every column. Five blocks act on it.
    * - ``tdm_qr_column``
      - a 17-stage pipeline that takes one column per cycle. It forms the projection
        ``r`` on the unit column with 64 multipliers and a 5-level adder tree, subtracts
-       ``q r`` from all 16 rows with 64 more, writes the column back, and sums the 32
+       ``q`` times the projection, kept with two more fraction bits than ``r``, from all
+       16 rows with 64 more, writes the column back, and sums the 32
        squares of the updated column into its norm with a second 5-level tree.
 
 Every multiply takes both operands from registers and ends in a register. A product of
@@ -74,8 +75,9 @@ Every multiply takes both operands from registers and ends in a register. A prod
 operand, and the next stage adds them together with the rounding constant. Each adder
 level of a tree has its own stage. The unit column has one copy for the projection
 multipliers and one for the update multipliers, and each copy is loaded in the cycle
-before its multipliers read it, so synthesis keeps the two apart. The projection ``r``
-and the root of the pivot have one register per group of four rows. Those copies load
+before its multipliers read it, so synthesis keeps the two apart. The finer projection
+that the update multipliers read and the root of the pivot have one register per group of
+four rows. Those copies load
 alike, and synthesis joins them unless it is told to keep equal registers.
 
 The norms leave the column pipeline in increasing column order, so a running minimum
