@@ -506,6 +506,13 @@ fraction bits, the excess falls to about 2.6 times the noise on the same draws a
 draws decide every bit as the floating-point detector does. The draws are kept as the
 directed case ``accuracy_8x8_64qam_23db.json``.
 
+The 8x8 64QAM 23 dB point was also run with seeds 2 and 3 (``accuracy.py --full --workers 2
+--point "8x8 64QAM 23 dB" --seed 2``, and the same with ``--seed 3``), 2,304,000 bits each.
+With the fix neither detector erred in either run. The model as it was before the fix
+(commit ``0ef57ba``) made 199 and 283 errors on the same draws, against none from QRM-MLD,
+so these runs do not count towards the target and show only that the fault was not
+confined to the two draws of seed 1.
+
 An earlier run, with the QR pivot floor at a diagonal of 2^-5, missed at 8x8 64QAM 23 dB
 with 62 model errors and none from QRM-MLD. The errors came from two channel draws that
 were flagged rank deficient, because the residual norm of their last pivot fell below that
