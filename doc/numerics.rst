@@ -588,10 +588,18 @@ where ``S`` is the token's ``count``. Candidate ``n``'s sorted component ``j`` i
    with the mapping of the modulation table.
 7. LLR of each bit: ``beta`` is the best candidate's bit. ``d_other`` is the smallest
    ``d`` over the candidates whose bit differs. If there is none, the magnitude is the LLR
-   clip. Otherwise ``diff = d_other - d_best`` and the magnitude is
+   clip. Otherwise ``diff = usat(d_other - d_best, 27)`` and the magnitude is
    ``min(clip, max(1, rnd(diff * gain.mant, gain.shift)))``. The LLR is plus the
    magnitude for ``beta = 0`` and minus it for ``beta = 1``. Step 7 holds for any gain
    shift from 0 to 33, although tdm_qr gives shifts from 19 to 33 only.
+
+The saturation of ``diff`` changes no LLR for a gain that tdm_qr writes. Such a gain has a
+mantissa of 0 or of at least ``2^13`` (``gsq >= 2^13`` and a scale of at least 1) and a
+shift of at most 33, so ``diff = 2^27 - 1`` already gives a magnitude of at least 128,
+which is above every LLR clip. A limit of ``2^26 - 1`` would give 64 at the smallest gain.
+For a gain outside that set, such as a mantissa of 1 in a unit test, the saturation is
+part of the rule and can lower a magnitude. It keeps the product at 27 by 23 bits, which
+tdm_llr forms from six partial products of at most 9 by 12 bits.
 
 LLR bytes are ordered by original layer and, within a layer, by bit. Byte ``n`` of the
 RE is the ``n``-th LLR in this order, and bytes at or above ``B`` (the sum of the bits per

@@ -491,15 +491,17 @@ The gain lanes handle 16 bits a cycle:
    * - 1
      - the best metric is subtracted
    * - 2
-     - four partial products, each 20-bit half of the distance by the lower 11 or the upper
-       12 bits of the mantissa
+     - the distance is saturated to 27 bits
    * - 3
-     - each half of the distance by the whole mantissa
-   * - 4 and 5
-     - the full product, as a low word with its carry and a high part, then the carry added
-   * - 6
-     - rounding, and a saturation past 255
+     - six partial products, each 9-bit part of the distance by the lower 12 or the upper
+       11 bits of the mantissa
+   * - 4
+     - each part of the distance by the whole mantissa
+   * - 5 and 6
+     - the lower two rows summed, then the upper row added to give the full product
    * - 7
+     - rounding, and a saturation past 255
+   * - 8
      - the floor of one, the clip and the sign
 
 A lane whose bit has no counter-hypothesis takes a zero mantissa, for the same reason as the
@@ -507,7 +509,7 @@ zeroed copies of the metric. A two-entry buffer holds the output words, and the 
 advances while the buffer has a free entry or its last stage is empty, so ``llr_o.ready``
 drives no pipeline register. The whole unit stalls as one pipeline.
 
-An RE is taken 48 cycles before its word is valid on ``llr_o`` when the output is ready. The
+An RE is taken 49 cycles before its word is valid on ``llr_o`` when the output is ready. The
 tag ring holds 16 REs and the ``y0`` ring holds 8. The ``y0`` word is read into a register at
 stage 12, at most 15 cycles after the RE was taken, and its entry is written again no earlier
 than 32 cycles after that. The bound checker counts the REs inside, the output buffer included, and fails

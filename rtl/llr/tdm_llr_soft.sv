@@ -41,12 +41,13 @@ module tdm_llr_soft
   localparam int unsigned KEY_W = 1 + D_W + INDEX_W;
   localparam int unsigned SORT_LAYERS = 6;
   localparam int unsigned GAIN_LANES = SLOT_BITS / 4;
-  localparam int unsigned HALF_W = D_W / 2;
-  localparam int unsigned PROD_W = HALF_W + GAIN_MANT_W;
-  localparam int unsigned X_W = D_W + GAIN_MANT_W;
-  localparam int unsigned MANT_SPLIT = 11;
-  localparam int unsigned QUARTER_W = HALF_W + GAIN_MANT_W - MANT_SPLIT;
-  localparam int unsigned LANE_STAGES = 7;
+  localparam int unsigned DIFF_W = 27;
+  localparam int unsigned DIFF_PARTS = 3;
+  localparam int unsigned PART_W = DIFF_W / DIFF_PARTS;
+  localparam int unsigned MANT_SPLIT = 12;
+  localparam int unsigned ROW_W = PART_W + GAIN_MANT_W;
+  localparam int unsigned X_W = DIFF_W + GAIN_MANT_W;
+  localparam int unsigned LANE_STAGES = 8;
   localparam int unsigned GAIN_GROUP_BITS = GAIN_LANES;
 
   typedef logic [KEY_W-1:0] key_t;
@@ -259,18 +260,19 @@ module tdm_llr_soft
   logic [LANE_STAGES-1:0][GAIN_GROUP_BITS-1:0] lane_beta;
   logic [GAIN_MANT_W-1:0] mant_0;
   logic [GAIN_LANES-1:0][GAIN_MANT_W-1:0] mant_1;
+  logic [GAIN_LANES-1:0][GAIN_MANT_W-1:0] mant_2;
 
   d_t [GAIN_LANES-1:0] other_0;
   d_t best_0;
   logic [GAIN_LANES-1:0][D_W-1:0] diff_1;
-  logic [GAIN_LANES-1:0][3:0][QUARTER_W-1:0] quarter_2;
-  logic [GAIN_LANES-1:0][PROD_W-1:0] high_3;
-  logic [GAIN_LANES-1:0][PROD_W-1:0] low_3;
-  logic [GAIN_LANES-1:0][32:0] sum_low_4;
-  logic [GAIN_LANES-1:0][X_W-33:0] sum_high_4;
-  logic [GAIN_LANES-1:0][X_W-1:0] product_5;
-  logic [GAIN_LANES-1:0][7:0] rounded_6;
-  logic [GAIN_LANES-1:0][LLR_W-1:0] llr_7;
+  logic [GAIN_LANES-1:0][DIFF_W-1:0] diff_2;
+  logic [GAIN_LANES-1:0][DIFF_PARTS-1:0][1:0][PART_W+MANT_SPLIT-1:0] part_3;
+  logic [GAIN_LANES-1:0][DIFF_PARTS-1:0][ROW_W-1:0] row_4;
+  logic [GAIN_LANES-1:0][ROW_W+PART_W:0] low_5;
+  logic [GAIN_LANES-1:0][ROW_W-1:0] high_5;
+  logic [GAIN_LANES-1:0][X_W-1:0] product_6;
+  logic [GAIN_LANES-1:0][7:0] rounded_7;
+  logic [GAIN_LANES-1:0][LLR_W-1:0] llr_8;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -307,74 +309,84 @@ module tdm_llr_soft
       end
     end
 
-    // Stage 2: four partial products, each half of the distance by each half of the mantissa
+    // Stage 2: saturate the distance to 27 bits. A larger distance gives a magnitude past the
+    // LLR limit at the smallest gain of tdm_qr, so the saturation changes no LLR of a real gain.
     always_ff @(posedge clk) begin
       if (advance) begin
-        quarter_2[lane][0] <= diff_1[lane][HALF_W-1:0] * mant_1[lane][MANT_SPLIT-1:0];
-        quarter_2[lane][1] <= diff_1[lane][HALF_W-1:0] * mant_1[lane][GAIN_MANT_W-1:MANT_SPLIT];
-        quarter_2[lane][2] <= diff_1[lane][D_W-1:HALF_W] * mant_1[lane][MANT_SPLIT-1:0];
-        quarter_2[lane][3] <= diff_1[lane][D_W-1:HALF_W] * mant_1[lane][GAIN_MANT_W-1:MANT_SPLIT];
+        diff_2[lane] <= (diff_1[lane][D_W-1:DIFF_W] != '0) ? '1 : diff_1[lane][DIFF_W-1:0];
+        mant_2[lane] <= mant_1[lane];
       end
     end
 
-    // Stage 3: each half of the distance by the whole mantissa
+    // Stage 3: each 9-bit part of the distance by each part of the mantissa
     always_ff @(posedge clk) begin
       if (advance) begin
-        low_3[lane][MANT_SPLIT-1:0] <= quarter_2[lane][0][MANT_SPLIT-1:0];
-        low_3[lane][PROD_W-1:MANT_SPLIT] <= quarter_2[lane][1]
-                                          + QUARTER_W'(quarter_2[lane][0][QUARTER_W-1:MANT_SPLIT]);
-        high_3[lane][MANT_SPLIT-1:0] <= quarter_2[lane][2][MANT_SPLIT-1:0];
-        high_3[lane][PROD_W-1:MANT_SPLIT] <= quarter_2[lane][3]
-                                           + QUARTER_W'(quarter_2[lane][2][QUARTER_W-1:MANT_SPLIT]);
+        for (int part = 0; part < DIFF_PARTS; part++) begin
+          part_3[lane][part][0] <= diff_2[lane][PART_W*part+:PART_W] * mant_2[lane][MANT_SPLIT-1:0];
+          part_3[lane][part][1] <= diff_2[lane][PART_W*part+:PART_W] * mant_2[lane][GAIN_MANT_W-1:MANT_SPLIT];
+        end
       end
     end
 
-    // Stage 4: low word and the high part without its carry
+    // Stage 4: each part of the distance by the whole mantissa
     always_ff @(posedge clk) begin
       if (advance) begin
-        sum_low_4[lane] <= 33'(low_3[lane][31:0]) + 33'({high_3[lane][31-HALF_W:0], HALF_W'(0)});
-        sum_high_4[lane] <= (X_W - 32)'(low_3[lane][PROD_W-1:32])
-                          + (X_W - 32)'(high_3[lane][PROD_W-1:32-HALF_W]);
+        for (int part = 0; part < DIFF_PARTS; part++) begin
+          row_4[lane][part][MANT_SPLIT-1:0] <= part_3[lane][part][0][MANT_SPLIT-1:0];
+          row_4[lane][part][ROW_W-1:MANT_SPLIT] <= (ROW_W - MANT_SPLIT)'(part_3[lane][part][1])
+              + (ROW_W - MANT_SPLIT)'(part_3[lane][part][0][PART_W+MANT_SPLIT-1:MANT_SPLIT]);
+        end
       end
     end
 
-    // Stage 5: full product
+    // Stage 5: lower two rows, and the upper row held
     always_ff @(posedge clk) begin
       if (advance) begin
-        product_5[lane] <= {sum_high_4[lane] + (X_W - 32)'(sum_low_4[lane][32]),
-                            sum_low_4[lane][31:0]};
+        low_5[lane][PART_W-1:0] <= row_4[lane][0][PART_W-1:0];
+        low_5[lane][ROW_W+PART_W:PART_W] <= (ROW_W + 1)'(row_4[lane][1])
+                                          + (ROW_W + 1)'(row_4[lane][0][ROW_W-1:PART_W]);
+        high_5[lane] <= row_4[lane][2];
       end
     end
 
-    // Stage 6: round half up and saturate past 255
+    // Stage 6: full product
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        product_6[lane][2*PART_W-1:0] <= low_5[lane][2*PART_W-1:0];
+        product_6[lane][X_W-1:2*PART_W] <= (X_W - 2 * PART_W)'(high_5[lane])
+                                         + (X_W - 2 * PART_W)'(low_5[lane][ROW_W+PART_W:2*PART_W]);
+      end
+    end
+
+    // Stage 7: round half up and saturate past 255
     always_ff @(posedge clk) begin
       if (advance) begin
         logic [X_W-1:0] quotient;
-        if (lane_shift[5] == '0) begin
-          quotient = product_5[lane];
-          rounded_6[lane] <= (quotient > X_W'(255)) ? 8'd255 : quotient[7:0];
+        if (lane_shift[LANE_STAGES-2] == '0) begin
+          quotient = product_6[lane];
+          rounded_7[lane] <= (quotient > X_W'(255)) ? 8'd255 : quotient[7:0];
         end else begin
-          quotient = product_5[lane] >> (lane_shift[5] - GAIN_SHIFT_W'(1));
-          rounded_6[lane] <= (quotient > X_W'(255)) ? 8'd128
+          quotient = product_6[lane] >> (lane_shift[LANE_STAGES-2] - GAIN_SHIFT_W'(1));
+          rounded_7[lane] <= (quotient > X_W'(255)) ? 8'd128
                            : 8'(quotient[7:1]) + 8'(quotient[0]);
         end
       end
     end
 
-    // Stage 7: clip, floor of one and sign
+    // Stage 8: clip, floor of one and sign
     always_ff @(posedge clk) begin
       if (advance) begin
         logic [7:0] magnitude;
-        if (lane_missing[6][lane]) begin
+        if (lane_missing[LANE_STAGES-1][lane]) begin
           magnitude = 8'(llr_clip);
-        end else if (rounded_6[lane] == '0) begin
+        end else if (rounded_7[lane] == '0) begin
           magnitude = (llr_clip == '0) ? '0 : 8'd1;
-        end else if (rounded_6[lane] > 8'(llr_clip)) begin
+        end else if (rounded_7[lane] > 8'(llr_clip)) begin
           magnitude = 8'(llr_clip);
         end else begin
-          magnitude = rounded_6[lane];
+          magnitude = rounded_7[lane];
         end
-        llr_7[lane] <= lane_beta[6][lane] ? -magnitude : magnitude;
+        llr_8[lane] <= lane_beta[LANE_STAGES-1][lane] ? -magnitude : magnitude;
       end
     end
 
@@ -388,7 +400,7 @@ module tdm_llr_soft
 
   always_ff @(posedge clk) begin
     if (advance && lane_valid[LANE_STAGES]) begin
-      slots[GAIN_LANES*lane_phase[LANE_STAGES]+:GAIN_LANES] <= llr_7;
+      slots[GAIN_LANES*lane_phase[LANE_STAGES]+:GAIN_LANES] <= llr_8;
       slots_tag <= lane_tag[LANE_STAGES];
       slots_clips <= lane_clips[LANE_STAGES];
     end

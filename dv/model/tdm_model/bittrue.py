@@ -16,6 +16,7 @@ MET_W = 32
 NFLOOR = 1 << 10
 KEY_LIMIT = 1 << 62
 RECOMPUTE_CAP = 16
+DIFF_W = 27
 
 
 @dataclass
@@ -399,9 +400,7 @@ def llr_batch(state, y0, symbols, job, llr_clip):
 
     # magnitude with gain
     mant, shift = state.gain
-    if shift + 7 + 23 > 63:
-        raise ValueError(f"gain shift {shift} out of the supported range")
-    diff = np.minimum(np.where(missing, 0, d_other - d_best[:, None]), 1 << (shift + 7))
+    diff = usat(np.where(missing, 0, d_other - d_best[:, None]), DIFF_W)
     magnitude = np.minimum(llr_clip, np.maximum(1, rnd(diff * mant, shift)))
     magnitude = np.where(missing, llr_clip, magnitude)
     llr = np.where(beta == 0, magnitude, -magnitude)

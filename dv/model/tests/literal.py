@@ -112,6 +112,7 @@ def llr_literal(state, y0, symbol_list, job, llr_clip):
         if not others:
             magnitude = llr_clip
         else:
-            magnitude = min(llr_clip, max(1, rnd((min(others) - d_best) * mant, shift)))
+            diff = min(min(others) - d_best, (1 << 27) - 1)
+            magnitude = min(llr_clip, max(1, rnd(diff * mant, shift)))
         out.append(magnitude if beta == 0 else -magnitude)
     return out + [0] * (64 - len(out)), clip_count, best

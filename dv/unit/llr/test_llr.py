@@ -753,3 +753,38 @@ async def test_zero_clip(dut):
         prbs.append(build_prb(rng, job, index, 4, 0, spread=2))
     set_bank_bits(prbs)
     await bench.run(prbs)
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_distance_saturation(dut):
+    """Distances on both sides of the 27-bit saturation, at gains where it lowers the LLR."""
+    bench = Bench(dut, seed=23, in_stall=0.1, out_stall=0.1)
+    await bench.start()
+    rng = random.Random(1313)
+    limit = (1 << 27) - 1
+    corners = [[-1, -1], [-1, 0], [0, -1], [0, 0]]
+    prbs = []
+    above = below = 0
+    for index, gain in enumerate([(1, 21), (3, 23), (7, 24)]):
+        job = random_job(rng, layers=1, mods=(0,), m=4)
+        r = rng.randint(1 << 14, (1 << 17) - 1)
+        R = np.zeros((8, 8, 2), dtype=np.int64)
+        R[0, 0, 0] = r
+        state = replace(base_state(rng, job), R=R, T=identity_t(), reg=[0] * 8, gain=gain)
+        res = []
+        for _ in range(6):
+            y0 = np.zeros((8, 2), dtype=np.int64)
+            y0[0] = [rng.randint(-(1 << 17), (1 << 17) - 1) for _ in range(2)]
+            for part in range(2):
+                # Count the distance of each part between its two values of u
+                near, far = sorted(((int(y0[0, part]) + r * u) ** 2) >> 4 for u in (0, 1))
+                above += far - near > limit
+                below += far - near <= limit
+            symbols = [corner + [0] * (NUM_LEVELS_TB - 2) for corner in corners]
+            res.append((y0, symbols))
+        prbs.append(synthetic_prb(job, index, state, res, 127))
+        dut._log.info("PRB %d: diagonal %d, gain mant %d shift %d", index, r, *gain)
+    dut._log.info("part distances above the limit: %d, at or below it: %d", above, below)
+    assert above and below, "the stimulus does not straddle the saturation of the distance"
+    set_bank_bits(prbs)
+    await bench.run(prbs)
