@@ -41,12 +41,6 @@ module tdm_llr_soft
   localparam int unsigned KEY_W = 1 + D_W + INDEX_W;
   localparam int unsigned SORT_LAYERS = 6;
   localparam int unsigned GAIN_LANES = SLOT_BITS / 4;
-  localparam int unsigned DIFF_W = 27;
-  localparam int unsigned DIFF_PARTS = 3;
-  localparam int unsigned PART_W = DIFF_W / DIFF_PARTS;
-  localparam int unsigned MANT_SPLIT = 12;
-  localparam int unsigned ROW_W = PART_W + GAIN_MANT_W;
-  localparam int unsigned X_W = DIFF_W + GAIN_MANT_W;
   localparam int unsigned LANE_STAGES = 8;
   localparam int unsigned GAIN_GROUP_BITS = GAIN_LANES;
 
@@ -256,22 +250,11 @@ module tdm_llr_soft
   logic [LANE_STAGES:0][TAG_BITS-1:0] lane_tag;
   logic [LANE_STAGES:0][CLIP_CNT_W-1:0] lane_clips;
   logic [LANE_STAGES-2:0][GAIN_SHIFT_W-1:0] lane_shift;
-  logic [LANE_STAGES-1:0][GAIN_GROUP_BITS-1:0] lane_missing;
-  logic [LANE_STAGES-1:0][GAIN_GROUP_BITS-1:0] lane_beta;
+  logic [GAIN_GROUP_BITS-1:0] missing_0;
+  logic [GAIN_GROUP_BITS-1:0] beta_0;
   logic [GAIN_MANT_W-1:0] mant_0;
-  logic [GAIN_LANES-1:0][GAIN_MANT_W-1:0] mant_1;
-  logic [GAIN_LANES-1:0][GAIN_MANT_W-1:0] mant_2;
-
   d_t [GAIN_LANES-1:0] other_0;
   d_t best_0;
-  logic [GAIN_LANES-1:0][D_W-1:0] diff_1;
-  logic [GAIN_LANES-1:0][DIFF_W-1:0] diff_2;
-  logic [GAIN_LANES-1:0][DIFF_PARTS-1:0][1:0][PART_W+MANT_SPLIT-1:0] part_3;
-  logic [GAIN_LANES-1:0][DIFF_PARTS-1:0][ROW_W-1:0] row_4;
-  logic [GAIN_LANES-1:0][ROW_W+PART_W:0] low_5;
-  logic [GAIN_LANES-1:0][ROW_W-1:0] high_5;
-  logic [GAIN_LANES-1:0][X_W-1:0] product_6;
-  logic [GAIN_LANES-1:0][7:0] rounded_7;
   logic [GAIN_LANES-1:0][LLR_W-1:0] llr_8;
 
   always_ff @(posedge clk) begin
@@ -288,8 +271,8 @@ module tdm_llr_soft
       lane_tag <= {lane_tag[LANE_STAGES-1:0], held_tag};
       lane_clips <= {lane_clips[LANE_STAGES-1:0], held_clips};
       lane_shift <= {lane_shift[LANE_STAGES-3:0], gain.shift};
-      lane_missing <= {lane_missing[LANE_STAGES-2:0], held_missing[GAIN_LANES*held_phase+:GAIN_LANES]};
-      lane_beta <= {lane_beta[LANE_STAGES-2:0], held_beta[GAIN_LANES*held_phase+:GAIN_LANES]};
+      missing_0 <= held_missing[GAIN_LANES*held_phase+:GAIN_LANES];
+      beta_0 <= held_beta[GAIN_LANES*held_phase+:GAIN_LANES];
       mant_0 <= gain.mant;
       best_0 <= held_best;
       for (int lane = 0; lane < GAIN_LANES; lane++) begin
@@ -299,97 +282,18 @@ module tdm_llr_soft
   end
 
   for (genvar lane = 0; lane < GAIN_LANES; lane++) begin : g_gain
-
-    // Stage 1: distance to the counter-hypothesis, and the mantissa. A lane whose bit has no
-    // counter-hypothesis takes a zero mantissa, which keeps every lane's copy its own register.
-    always_ff @(posedge clk) begin
-      if (advance) begin
-        diff_1[lane] <= D_W'(other_0[lane] - best_0);
-        mant_1[lane] <= lane_missing[0][lane] ? '0 : mant_0;
-      end
-    end
-
-    // Stage 2: saturate the distance to 27 bits. A larger distance gives a magnitude past the
-    // LLR limit at the smallest gain of tdm_qr, so the saturation changes no LLR of a real gain.
-    always_ff @(posedge clk) begin
-      if (advance) begin
-        diff_2[lane] <= (diff_1[lane][D_W-1:DIFF_W] != '0) ? '1 : diff_1[lane][DIFF_W-1:0];
-        mant_2[lane] <= mant_1[lane];
-      end
-    end
-
-    // Stage 3: each 9-bit part of the distance by each part of the mantissa
-    always_ff @(posedge clk) begin
-      if (advance) begin
-        for (int part = 0; part < DIFF_PARTS; part++) begin
-          part_3[lane][part][0] <= diff_2[lane][PART_W*part+:PART_W] * mant_2[lane][MANT_SPLIT-1:0];
-          part_3[lane][part][1] <= diff_2[lane][PART_W*part+:PART_W] * mant_2[lane][GAIN_MANT_W-1:MANT_SPLIT];
-        end
-      end
-    end
-
-    // Stage 4: each part of the distance by the whole mantissa
-    always_ff @(posedge clk) begin
-      if (advance) begin
-        for (int part = 0; part < DIFF_PARTS; part++) begin
-          row_4[lane][part][MANT_SPLIT-1:0] <= part_3[lane][part][0][MANT_SPLIT-1:0];
-          row_4[lane][part][ROW_W-1:MANT_SPLIT] <= (ROW_W - MANT_SPLIT)'(part_3[lane][part][1])
-              + (ROW_W - MANT_SPLIT)'(part_3[lane][part][0][PART_W+MANT_SPLIT-1:MANT_SPLIT]);
-        end
-      end
-    end
-
-    // Stage 5: lower two rows, and the upper row held
-    always_ff @(posedge clk) begin
-      if (advance) begin
-        low_5[lane][PART_W-1:0] <= row_4[lane][0][PART_W-1:0];
-        low_5[lane][ROW_W+PART_W:PART_W] <= (ROW_W + 1)'(row_4[lane][1])
-                                          + (ROW_W + 1)'(row_4[lane][0][ROW_W-1:PART_W]);
-        high_5[lane] <= row_4[lane][2];
-      end
-    end
-
-    // Stage 6: full product
-    always_ff @(posedge clk) begin
-      if (advance) begin
-        product_6[lane][2*PART_W-1:0] <= low_5[lane][2*PART_W-1:0];
-        product_6[lane][X_W-1:2*PART_W] <= (X_W - 2 * PART_W)'(high_5[lane])
-                                         + (X_W - 2 * PART_W)'(low_5[lane][ROW_W+PART_W:2*PART_W]);
-      end
-    end
-
-    // Stage 7: round half up and saturate past 255
-    always_ff @(posedge clk) begin
-      if (advance) begin
-        logic [X_W-1:0] quotient;
-        if (lane_shift[LANE_STAGES-2] == '0) begin
-          quotient = product_6[lane];
-          rounded_7[lane] <= (quotient > X_W'(255)) ? 8'd255 : quotient[7:0];
-        end else begin
-          quotient = product_6[lane] >> (lane_shift[LANE_STAGES-2] - GAIN_SHIFT_W'(1));
-          rounded_7[lane] <= (quotient > X_W'(255)) ? 8'd128
-                           : 8'(quotient[7:1]) + 8'(quotient[0]);
-        end
-      end
-    end
-
-    // Stage 8: clip, floor of one and sign
-    always_ff @(posedge clk) begin
-      if (advance) begin
-        logic [7:0] magnitude;
-        if (lane_missing[LANE_STAGES-1][lane]) begin
-          magnitude = 8'(llr_clip);
-        end else if (rounded_7[lane] == '0) begin
-          magnitude = (llr_clip == '0) ? '0 : 8'd1;
-        end else if (rounded_7[lane] > 8'(llr_clip)) begin
-          magnitude = 8'(llr_clip);
-        end else begin
-          magnitude = rounded_7[lane];
-        end
-        llr_8[lane] <= lane_beta[LANE_STAGES-1][lane] ? -magnitude : magnitude;
-      end
-    end
-
+    tdm_llr_gain u_gain (
+      .clk     (clk),
+      .advance (advance),
+      .best    (best_0),
+      .other   (other_0[lane]),
+      .mant    (mant_0),
+      .missing (missing_0[lane]),
+      .beta    (beta_0[lane]),
+      .shift   (lane_shift[LANE_STAGES-2]),
+      .llr_clip(llr_clip),
+      .llr     (llr_8[lane])
+    );
   end
 
   // Assemble the sixteen-bit groups in sorted-position slots
