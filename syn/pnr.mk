@@ -37,6 +37,12 @@ PNR_UTILIZATION_ingest := 30
 PNR_UTILIZATION_state_buf := 20
 PNR_ASPECT_state_buf := 2.5
 
+# Lanes of the LLR unit
+PNR_UNITS += llr_gain
+PNR_TOP_llr_gain := tdm_llr_gain
+PNR_FILES_llr_gain := $(BASE_FILES) rtl/llr/tdm_llr_gain.sv
+PNR_GROUP_llr_gain := llr_gain:tdm_llr_gain:
+
 pnr_files = $(or $(PNR_FILES_$(1)),$(call shipped_files,tdm_$(1)))
 pnr_group = $(or $(PNR_GROUP_$(1)),$(1):tdm_$(1):)
 
