@@ -599,7 +599,7 @@ shift of at most 33, so ``diff = 2^27 - 1`` already gives a magnitude of at leas
 which is above every LLR clip. A limit of ``2^26 - 1`` would give 64 at the smallest gain.
 For a gain outside that set, such as a mantissa of 1 in a unit test, the saturation is
 part of the rule and can lower a magnitude. It keeps the product at 27 by 23 bits, which
-tdm_llr forms from six partial products of at most 9 by 12 bits.
+tdm_llr forms from nine partial products of 9 by 8 bits.
 
 LLR bytes are ordered by original layer and, within a layer, by bit. Byte ``n`` of the
 RE is the ``n``-th LLR in this order, and bytes at or above ``B`` (the sum of the bits per

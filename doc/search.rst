@@ -479,7 +479,7 @@ The list of 8 is then sorted by ``{d, n}`` in a 6-layer network with one compare
 select per layer, and every bit takes its counter-hypothesis from the first candidate in
 sorted order whose bit differs.
 
-The gain lanes handle 16 bits a cycle:
+The gain lanes handle 16 bits a cycle. Each lane is a module of its own (``tdm_llr_gain``):
 
 .. list-table::
    :header-rows: 1
@@ -487,29 +487,35 @@ The gain lanes handle 16 bits a cycle:
    * - stage
      - work
    * - 0
-     - the 16 counter-hypothesis metrics of the phase and the gain are picked
+     - the lane registers its counter-hypothesis metric of the phase, the best metric and the
+       gain
    * - 1
-     - the best metric is subtracted
+     - the best metric is subtracted, as a lower 20-bit and an upper 20-bit half
    * - 2
-     - the distance is saturated to 27 bits
+     - the borrow is taken and the distance is saturated to 27 bits
    * - 3
-     - six partial products, each 9-bit part of the distance by the lower 12 or the upper
-       11 bits of the mantissa
+     - nine partial products, each 9-bit part of the distance by each 8-bit part of the
+       mantissa
    * - 4
-     - each part of the distance by the whole mantissa
-   * - 5 and 6
-     - the lower two rows summed, then the upper row added to give the full product
-   * - 7
-     - rounding, and a saturation past 255
+     - the partial products are compressed to a sum and a carry word in four levels of
+       three-to-two adders
+   * - 5 to 7
+     - the two words are added in 17-bit chunks, one chunk a stage, and the shift is decoded
    * - 8
+     - rounding, and a saturation past 255
+   * - 9
      - the floor of one, the clip and the sign
+
+Every carry chain in the lane is at most 20 bits long. Each part of the distance has its own
+copy of the mantissa, zeroed where the part is zero, so that every mantissa register drives a
+single product.
 
 A lane whose bit has no counter-hypothesis takes a zero mantissa, for the same reason as the
 zeroed copies of the metric. A two-entry buffer holds the output words, and the pipeline
 advances while the buffer has a free entry or its last stage is empty, so ``llr_o.ready``
 drives no pipeline register. The whole unit stalls as one pipeline.
 
-An RE is taken 49 cycles before its word is valid on ``llr_o`` when the output is ready. The
+An RE is taken 50 cycles before its word is valid on ``llr_o`` when the output is ready. The
 tag ring holds 16 REs and the ``y0`` ring holds 8. The ``y0`` word is read into a register at
 stage 12, at most 15 cycles after the RE was taken, and its entry is written again no earlier
 than 32 cycles after that. The bound checker counts the REs inside, the output buffer included, and fails

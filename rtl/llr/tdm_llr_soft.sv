@@ -41,8 +41,7 @@ module tdm_llr_soft
   localparam int unsigned KEY_W = 1 + D_W + INDEX_W;
   localparam int unsigned SORT_LAYERS = 6;
   localparam int unsigned GAIN_LANES = SLOT_BITS / 4;
-  localparam int unsigned LANE_STAGES = 8;
-  localparam int unsigned GAIN_GROUP_BITS = GAIN_LANES;
+  localparam int unsigned LANE_STAGES = 9;
 
   typedef logic [KEY_W-1:0] key_t;
   typedef logic signed [D_W-1:0] d_t;
@@ -244,18 +243,12 @@ module tdm_llr_soft
 
   assign gain_tag = held_tag;
 
-  // Gain lanes, sixteen bits a cycle. Stage 0 picks the group of the phase.
+  // Gain lanes, sixteen bits a cycle. Each lane registers the group of the phase in its stage 0.
   logic [LANE_STAGES:0] lane_valid;
   logic [LANE_STAGES:0][PHASE_BITS-1:0] lane_phase;
   logic [LANE_STAGES:0][TAG_BITS-1:0] lane_tag;
   logic [LANE_STAGES:0][CLIP_CNT_W-1:0] lane_clips;
-  logic [LANE_STAGES-2:0][GAIN_SHIFT_W-1:0] lane_shift;
-  logic [GAIN_GROUP_BITS-1:0] missing_0;
-  logic [GAIN_GROUP_BITS-1:0] beta_0;
-  logic [GAIN_MANT_W-1:0] mant_0;
-  d_t [GAIN_LANES-1:0] other_0;
-  d_t best_0;
-  logic [GAIN_LANES-1:0][LLR_W-1:0] llr_8;
+  logic [GAIN_LANES-1:0][LLR_W-1:0] lane_llr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -270,14 +263,6 @@ module tdm_llr_soft
       lane_phase <= {lane_phase[LANE_STAGES-1:0], held_phase};
       lane_tag <= {lane_tag[LANE_STAGES-1:0], held_tag};
       lane_clips <= {lane_clips[LANE_STAGES-1:0], held_clips};
-      lane_shift <= {lane_shift[LANE_STAGES-3:0], gain.shift};
-      missing_0 <= held_missing[GAIN_LANES*held_phase+:GAIN_LANES];
-      beta_0 <= held_beta[GAIN_LANES*held_phase+:GAIN_LANES];
-      mant_0 <= gain.mant;
-      best_0 <= held_best;
-      for (int lane = 0; lane < GAIN_LANES; lane++) begin
-        other_0[lane] <= held_other[GAIN_LANES*held_phase+lane];
-      end
     end
   end
 
@@ -285,14 +270,14 @@ module tdm_llr_soft
     tdm_llr_gain u_gain (
       .clk     (clk),
       .advance (advance),
-      .best    (best_0),
-      .other   (other_0[lane]),
-      .mant    (mant_0),
-      .missing (missing_0[lane]),
-      .beta    (beta_0[lane]),
-      .shift   (lane_shift[LANE_STAGES-2]),
+      .best    (held_best),
+      .other   (held_other[GAIN_LANES*held_phase+lane]),
+      .mant    (gain.mant),
+      .missing (held_missing[GAIN_LANES*held_phase+lane]),
+      .beta    (held_beta[GAIN_LANES*held_phase+lane]),
+      .shift   (gain.shift),
       .llr_clip(llr_clip),
-      .llr     (llr_8[lane])
+      .llr     (lane_llr[lane])
     );
   end
 
@@ -304,7 +289,7 @@ module tdm_llr_soft
 
   always_ff @(posedge clk) begin
     if (advance && lane_valid[LANE_STAGES]) begin
-      slots[GAIN_LANES*lane_phase[LANE_STAGES]+:GAIN_LANES] <= llr_8;
+      slots[GAIN_LANES*lane_phase[LANE_STAGES]+:GAIN_LANES] <= lane_llr;
       slots_tag <= lane_tag[LANE_STAGES];
       slots_clips <= lane_clips[LANE_STAGES];
     end
