@@ -434,7 +434,7 @@ LLR unit
 of the tdm_llr section of the numerics document. The bank rules above apply. A token that
 meets a bank loaded as erased leaves erased, with ``prb_flags.erased`` set.
 
-Each RE takes 4 cycles, two candidates a cycle. Each candidate has its own 21-stage metric
+Each RE takes 4 cycles, two candidates a cycle. Each candidate has its own 22-stage metric
 datapath (``tdm_llr_lane``):
 
 .. list-table::
@@ -461,13 +461,20 @@ datapath (``tdm_llr_lane``):
    * - 13
      - the error vector with its saturation
    * - 14
+     - the error parts and the regularization terms are registered
+   * - 15
      - the squares of the error as partial products: the upper 10 bits squared, the upper
        times the lower 10 bits, and the lower 10 bits squared and floored by 16
-   * - 15 to 18
+   * - 16 to 19
      - each kind of partial product and the regularization terms summed over the RE, pairs a
        stage
-   * - 19 to 21
+   * - 20 to 22
      - every term below bit 16 of ``d`` summed, then the upper squares added to bits 16 and up
+
+The lane is built from modules of one row each. ``tdm_llr_map`` holds stages 1 to 6 of one
+row of ``T``, ``tdm_llr_error`` stages 7 to 13 of one row of ``R`` with its own register of
+the ``y0`` row, and ``tdm_llr_sum`` registers the 16 error parts and the regularization terms
+at stage 14 and holds the squares and sums, so the metric leaves the lane at stage 22.
 
 Every add in the metric has two inputs and at most 32 bits, because a wider or three-input add
 does not fit the clock. Every operand register of a ``T`` product drives that product alone,
@@ -515,7 +522,7 @@ zeroed copies of the metric. A two-entry buffer holds the output words, and the 
 advances while the buffer has a free entry or its last stage is empty, so ``llr_o.ready``
 drives no pipeline register. The whole unit stalls as one pipeline.
 
-An RE is taken 50 cycles before its word is valid on ``llr_o`` when the output is ready. The
+An RE is taken 51 cycles before its word is valid on ``llr_o`` when the output is ready. The
 tag ring holds 16 REs and the ``y0`` ring holds 8. The ``y0`` word is read into a register at
 stage 12, at most 15 cycles after the RE was taken, and its entry is written again no earlier
 than 32 cycles after that. The bound checker counts the REs inside, the output buffer included, and fails

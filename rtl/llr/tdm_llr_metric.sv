@@ -40,7 +40,7 @@ module tdm_llr_metric
   output logic                                                   busy
 );
 
-  localparam int unsigned STAGES = 21;
+  localparam int unsigned STAGES = 22;
 
   // Slot control, one entry per stage
   logic [STAGES:1] valid;
@@ -51,7 +51,6 @@ module tdm_llr_metric
   logic [12:1][LAYER_W-1:0] layers;
   logic [7:1][MAX_LAYERS-1:0][2:0] half_bits;
   logic [STAGES:1][LANES-1:0] lane_ok;
-  tdm_cval_t [MAX_LAYERS-1:0] y0_12;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -70,7 +69,6 @@ module tdm_llr_metric
       layers    <= {layers[11:1], in_layers};
       half_bits <= {half_bits[6:1], in_half_bits};
       lane_ok   <= {lane_ok[STAGES-1:1], in_lane_ok};
-      y0_12     <= y0;
     end
   end
 
@@ -94,15 +92,15 @@ module tdm_llr_metric
       .bank_t     (bank_t),
       .bank_r     (bank_r),
       .bank_reg   (bank_reg),
-      .y0         (y0_12),
+      .y0         (y0),
       .d          (out_d[lane]),
       .bits       (out_bits[lane]),
       .clips      (out_clips[lane])
     );
   end
 
-  // Read y0 a stage ahead of the error, so that the ring select is not in front of the
-  // subtraction
+  // Read y0 a stage ahead of the error. The error rows register it, so that the ring select is
+  // not in front of the subtraction.
   assign y0_tag = tag[11];
 
   assign out_valid   = valid[STAGES];
