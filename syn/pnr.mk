@@ -37,11 +37,20 @@ PNR_UTILIZATION_ingest := 30
 PNR_UTILIZATION_state_buf := 20
 PNR_ASPECT_state_buf := 2.5
 
-# Lanes of the LLR unit
-PNR_UNITS += llr_gain
+# Lanes and rows of the LLR unit
+PNR_UNITS += llr_gain llr_map llr_error llr_sum
 PNR_TOP_llr_gain := tdm_llr_gain
 PNR_FILES_llr_gain := $(BASE_FILES) rtl/llr/tdm_llr_gain.sv
 PNR_GROUP_llr_gain := llr_gain:tdm_llr_gain:
+PNR_TOP_llr_map := tdm_llr_map
+PNR_FILES_llr_map := $(BASE_FILES) rtl/llr/tdm_llr_map.sv
+PNR_GROUP_llr_map := llr_map:tdm_llr_map:
+PNR_TOP_llr_error := tdm_llr_error
+PNR_FILES_llr_error := $(BASE_FILES) rtl/llr/tdm_llr_error.sv
+PNR_GROUP_llr_error := llr_error:tdm_llr_error:
+PNR_TOP_llr_sum := tdm_llr_sum
+PNR_FILES_llr_sum := $(BASE_FILES) rtl/llr/tdm_llr_sum.sv
+PNR_GROUP_llr_sum := llr_sum:tdm_llr_sum:
 
 pnr_files = $(or $(PNR_FILES_$(1)),$(call shipped_files,tdm_$(1)))
 pnr_group = $(or $(PNR_GROUP_$(1)),$(1):tdm_$(1):)
