@@ -434,7 +434,7 @@ LLR unit
 of the tdm_llr section of the numerics document. The bank rules above apply. A token that
 meets a bank loaded as erased leaves erased, with ``prb_flags.erased`` set.
 
-Each RE takes 4 cycles, two candidates a cycle. Each candidate has its own 21-stage metric
+Each RE takes 4 cycles, two candidates a cycle. Each candidate has its own 22-stage metric
 datapath (``tdm_llr_lane``):
 
 .. list-table::
@@ -461,13 +461,20 @@ datapath (``tdm_llr_lane``):
    * - 13
      - the error vector with its saturation
    * - 14
+     - the error parts and the regularization terms are registered
+   * - 15
      - the squares of the error as partial products: the upper 10 bits squared, the upper
        times the lower 10 bits, and the lower 10 bits squared and floored by 16
-   * - 15 to 18
+   * - 16 to 19
      - each kind of partial product and the regularization terms summed over the RE, pairs a
        stage
-   * - 19 to 21
+   * - 20 to 22
      - every term below bit 16 of ``d`` summed, then the upper squares added to bits 16 and up
+
+The lane is built from modules of one row each. ``tdm_llr_map`` holds stages 1 to 6 of one
+row of ``T``, ``tdm_llr_error`` stages 7 to 13 of one row of ``R`` with its own register of
+the ``y0`` row, and ``tdm_llr_sum`` registers the 16 error parts and the regularization terms
+at stage 14 and holds the squares and sums, so the metric leaves the lane at stage 22.
 
 Every add in the metric has two inputs and at most 32 bits, because a wider or three-input add
 does not fit the clock. Every operand register of a ``T`` product drives that product alone,
@@ -479,7 +486,7 @@ The list of 8 is then sorted by ``{d, n}`` in a 6-layer network with one compare
 select per layer, and every bit takes its counter-hypothesis from the first candidate in
 sorted order whose bit differs.
 
-The gain lanes handle 16 bits a cycle:
+The gain lanes handle 16 bits a cycle. Each lane is a module of its own (``tdm_llr_gain``):
 
 .. list-table::
    :header-rows: 1
@@ -487,27 +494,35 @@ The gain lanes handle 16 bits a cycle:
    * - stage
      - work
    * - 0
-     - the 16 counter-hypothesis metrics of the phase and the gain are picked
+     - the lane registers its counter-hypothesis metric of the phase, the best metric and the
+       gain
    * - 1
-     - the best metric is subtracted
+     - the best metric is subtracted, as a lower 20-bit and an upper 20-bit half
    * - 2
-     - four partial products, each 20-bit half of the distance by the lower 11 or the upper
-       12 bits of the mantissa
+     - the borrow is taken and the distance is saturated to 27 bits
    * - 3
-     - each half of the distance by the whole mantissa
-   * - 4 and 5
-     - the full product, as a low word with its carry and a high part, then the carry added
-   * - 6
+     - nine partial products, each 9-bit part of the distance by each 8-bit part of the
+       mantissa
+   * - 4
+     - the partial products are compressed to a sum and a carry word in four levels of
+       three-to-two adders
+   * - 5 to 7
+     - the two words are added in 17-bit chunks, one chunk a stage, and the shift is decoded
+   * - 8
      - rounding, and a saturation past 255
-   * - 7
+   * - 9
      - the floor of one, the clip and the sign
+
+Every carry chain in the lane is at most 20 bits long. Each part of the distance has its own
+copy of the mantissa, zeroed where the part is zero, so that every mantissa register drives a
+single product.
 
 A lane whose bit has no counter-hypothesis takes a zero mantissa, for the same reason as the
 zeroed copies of the metric. A two-entry buffer holds the output words, and the pipeline
 advances while the buffer has a free entry or its last stage is empty, so ``llr_o.ready``
 drives no pipeline register. The whole unit stalls as one pipeline.
 
-An RE is taken 48 cycles before its word is valid on ``llr_o`` when the output is ready. The
+An RE is taken 51 cycles before its word is valid on ``llr_o`` when the output is ready. The
 tag ring holds 16 REs and the ``y0`` ring holds 8. The ``y0`` word is read into a register at
 stage 12, at most 15 cycles after the RE was taken, and its entry is written again no earlier
 than 32 cycles after that. The bound checker counts the REs inside, the output buffer included, and fails
