@@ -15,14 +15,15 @@ module tdm_search_expand #(
   input  logic                                    rst_n,
   output logic                                    can_start,
   input  logic                                    start,
-  input  logic signed [M_MAX-1:0][B_W-1:0]        start_b,
-  input  logic signed [M_MAX-1:0][X0_W-1:0]       start_x0,
-  input  logic [M_MAX-1:0]                        start_dir,
-  input  logic [M_MAX-1:0][tdm_pkg::MET_W-1:0]    start_pm,
   input  logic [ROWS:1][CAND_W-1:0]               start_base,
   input  logic [CAND_W-1:0]                       start_evaluated,
   input  logic [tdm_pkg::M_W-1:0]                 start_batches,
-  input  logic signed [tdm_pkg::VAL_W-1:0]        start_diag,
+  input  logic                                    parents_load,
+  input  logic signed [M_MAX-1:0][B_W-1:0]        parents_b,
+  input  logic signed [M_MAX-1:0][X0_W-1:0]       parents_x0,
+  input  logic [M_MAX-1:0]                        parents_dir,
+  input  logic [M_MAX-1:0][tdm_pkg::MET_W-1:0]    parents_pm,
+  input  logic signed [tdm_pkg::VAL_W-1:0]        parents_diag,
   output logic                                    out_valid,
   output logic                                    out_last,
   output logic [tdm_pkg::BATCH-1:0][ELEM_W-1:0]   out_elems
@@ -82,11 +83,18 @@ module tdm_search_expand #(
       batches <= start_batches;
       evaluated <= start_evaluated;
       base <= start_base;
-      parents.b <= start_b;
-      parents.x0 <= start_x0;
-      parents.dir <= start_dir;
-      parents.pm <= start_pm;
-      parents.diag <= start_diag;
+    end
+  end
+
+  // The parents are loaded one cycle after the start, when the last batch of the previous RE
+  // has left the position stage, so the child stage reads them without a second copy.
+  always_ff @(posedge clk) begin
+    if (parents_load) begin
+      parents.b <= parents_b;
+      parents.x0 <= parents_x0;
+      parents.dir <= parents_dir;
+      parents.pm <= parents_pm;
+      parents.diag <= parents_diag;
     end
   end
 
@@ -97,7 +105,6 @@ module tdm_search_expand #(
   logic [LANES-1:0][RANK_W-1:0] rank;
   logic [LANES-1:0][INDEX_W-1:0] index;
   logic [LANES-1:0] lane_valid;
-  parents_t parents_q;
 
   assign valid[0] = active;
   assign last[0] = issue_last;
@@ -133,7 +140,6 @@ module tdm_search_expand #(
       index[lane] <= INDEX_W'(here - row_start);
       lane_valid[lane] <= here < evaluated;
     end
-    parents_q <= parents;
   end
 
   // Child symbol
@@ -148,11 +154,11 @@ module tdm_search_expand #(
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      symbol[lane] <= tdm_search_pkg::child_symbol($signed(parents_q.x0[index[lane]]), rank[lane],
-                                                   parents_q.dir[index[lane]]);
-      b_1[lane] <= parents_q.b[index[lane]];
-      pm_1[lane] <= parents_q.pm[index[lane]];
-      diag_1[lane] <= parents_q.diag;
+      symbol[lane] <= tdm_search_pkg::child_symbol($signed(parents.x0[index[lane]]), rank[lane],
+                                                   parents.dir[index[lane]]);
+      b_1[lane] <= parents.b[index[lane]];
+      pm_1[lane] <= parents.pm[index[lane]];
+      diag_1[lane] <= parents.diag;
     end
     valid_1 <= lane_valid;
     position_1 <= position;

@@ -497,6 +497,25 @@ module tdm_search_stage #(
     end
   end
 
+  // Read the parents one cycle after the start. The slot cannot be written again before then,
+  // because a new RE takes it no earlier than that cycle and its results come much later.
+  logic parents_load;
+  logic [SLOT_W-1:0] parents_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parents_load <= 1'b0;
+    end else begin
+      parents_load <= enum_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enum_start) begin
+      parents_slot <= enum_ptr;
+    end
+  end
+
   logic batch_valid;
   logic batch_last;
   logic [BATCH-1:0][ELEM_W-1:0] batch_elems;
@@ -508,14 +527,15 @@ module tdm_search_stage #(
     .rst_n(rst_n),
     .can_start(expand_can_start),
     .start(enum_start),
-    .start_b(slot_b[enum_ptr]),
-    .start_x0(slot_x0[enum_ptr]),
-    .start_dir(slot_dir[enum_ptr]),
-    .start_pm(slot_pm[enum_ptr]),
     .start_base(slot_base[enum_ptr]),
     .start_evaluated(slot_evaluated[enum_ptr]),
     .start_batches(slot_batches[enum_ptr]),
-    .start_diag(slot_diag[enum_ptr]),
+    .parents_load(parents_load),
+    .parents_b(slot_b[parents_slot]),
+    .parents_x0(slot_x0[parents_slot]),
+    .parents_dir(slot_dir[parents_slot]),
+    .parents_pm(slot_pm[parents_slot]),
+    .parents_diag(slot_diag[parents_slot]),
     .out_valid(batch_valid),
     .out_last(batch_last),
     .out_elems(batch_elems)
