@@ -40,8 +40,9 @@ module tdm_search_stage_formal
   localparam int unsigned HELD_W = $clog2(HELD_MAX + 2);
   localparam int unsigned WAIT_W = $clog2(PATIENCE + 1);
 
-  tdm_tok_t in_tok;
-  tdm_tok_t out_tok;
+  tdm_search_pkg::stage_tok_t in_tok;
+  tdm_search_pkg::stage_tok_t out_tok;
+  tdm_search_pkg::job_params_t params;
   logic in_ready;
   logic out_valid;
   logic [1:0] bank_free;
@@ -54,20 +55,21 @@ module tdm_search_stage_formal
   logic push;
   logic pop;
 
-  // Build the token with the mark in re_idx and the data path fields at zero
+  // Build the token with the mark in re_idx and the data path fields at zero. The stage reads
+  // the job's entry at the start alone, so every entry can hold the token's own fields.
   always_comb begin
+    params.layers = layers;
+    params.mods = mods;
+    params.m = m;
+    params.adaptive_en = adaptive_en;
     in_tok = '0;
-    in_tok.job.layers = layers;
-    in_tok.job.mods = mods;
-    in_tok.job.m = m;
-    in_tok.job.adaptive_en = adaptive_en;
     in_tok.count = count;
     in_tok.flags.erased = erased;
     in_tok.flags.marker = marker;
     in_tok.flags.bank = bank;
     in_tok.flags.last_of_prb = last_of_prb;
     in_tok.flags.no_state = no_state;
-    in_tok.job.seq = seq;
+    in_tok.seq = seq;
     in_tok.re_idx = RE_IDX_W'(mark);
   end
 
@@ -88,6 +90,7 @@ module tdm_search_stage_formal
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_tok(out_tok),
+    .jobs({JOB_QUEUE_DEPTH{params}}),
     .load_valid(1'b0),
     .load_bank(load_bank),
     .load_level(load_level),
@@ -121,17 +124,20 @@ module tdm_search_stage_formal
 
   // Hold a stalled token and its fields
   logic past_stall;
-  logic [$bits(tdm_tok_t)-1:0] past_tok;
+  logic [$bits(in_tok)-1:0] past_tok;
+  logic [$bits(params)-1:0] past_params;
 
   always_ff @(posedge clk) begin
     past_stall <= rst_n && in_valid && !in_ready;
     past_tok <= in_tok;
+    past_params <= params;
   end
 
   always_comb begin
     if (started && rst_n && past_stall) begin
       assume (in_valid);
       assume (in_tok == past_tok);
+      assume (params == past_params);
     end
   end
 
@@ -197,7 +203,7 @@ module tdm_search_stage_formal
     // The work flag heads the context entry, above the fields that the stage keeps of the token
     localparam int unsigned LOWER_W = (LEVEL > 0) ? LEVEL : 1;
     localparam int unsigned UPPER_W = NUM_LEVELS - 1 - LEVEL;
-    localparam int unsigned WORK_BIT = 1 + $bits(tdm_job_t) + PRB_W + RE_IDX_W + $bits(tdm_re_flags_t)
+    localparam int unsigned WORK_BIT = 2 + SEQ_W + PRB_W + RE_IDX_W + $bits(tdm_re_flags_t)
                                      + $bits(tdm_prb_flags_t) + C_W + LOWER_W * VAL_W + CNT_W
                                      + MAX_M * UPPER_W * SYM_W;
     localparam int unsigned SLOT_W = 2;

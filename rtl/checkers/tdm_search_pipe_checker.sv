@@ -113,6 +113,33 @@ module tdm_search_pipe_checker #(
     else $error("entry %0d past the count is not zero", entry);
   end
 
+  // The job table holds one job per sequence number, so a number must keep its job while any
+  // of its tokens is inside
+  logic [JOB_QUEUE_DEPTH-1:0][HELD_W-1:0] seq_inside;
+  tdm_job_t [JOB_QUEUE_DEPTH-1:0] seq_job;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seq_inside <= '0;
+    end else begin
+      for (int unsigned seq = 0; seq < JOB_QUEUE_DEPTH; seq++) begin
+        seq_inside[seq] <= seq_inside[seq] + HELD_W'(push && in_tok.job.seq == SEQ_W'(seq))
+                         - HELD_W'(pop && out_tok.job.seq == SEQ_W'(seq));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      seq_job[in_tok.job.seq] <= in_tok.job;
+    end
+  end
+
+  a_seq_kept : assert property (@(posedge clk) disable iff (!rst_n)
+    push && seq_inside[in_tok.job.seq] != '0 |-> in_tok.job == seq_job[in_tok.job.seq])
+  else $error("sequence number %0d given to another job while its tokens are inside",
+              in_tok.job.seq);
+
   // The loader writes only banks that are free
   a_load_free : assert property (@(posedge clk) disable iff (!rst_n)
     (load_valid || load_set_valid) && 32'(load_level) < LEVELS |->

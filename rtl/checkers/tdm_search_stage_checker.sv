@@ -71,7 +71,7 @@ bind tdm_search_stage tdm_search_stage_checker u_search_stage_checker (
   .bank_valid(bank_valid),
   .bank(in_tok.flags.bank),
   .bank_tag(bank_tag),
-  .token_tag({in_tok.job.seq, in_tok.prb}),
+  .token_tag({in_tok.seq, in_tok.prb}),
   .list_valid(list_valid),
   .list_last(list_last),
   .result_in_ready(result_in_ready),

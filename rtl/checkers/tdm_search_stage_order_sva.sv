@@ -102,8 +102,8 @@ bind tdm_search_stage tdm_search_stage_order_sva #(
   .rst_n(rst_n),
   .in_valid(in_valid),
   .in_ready(in_ready),
-  .in_id({in_tok.job.seq, in_tok.prb, in_tok.re_idx}),
+  .in_id({in_tok.seq, in_tok.prb, in_tok.re_idx}),
   .out_valid(out_valid),
   .out_ready(out_ready),
-  .out_id({out_tok.job.seq, out_tok.prb, out_tok.re_idx})
+  .out_id({out_tok.seq, out_tok.prb, out_tok.re_idx})
 );

@@ -2,7 +2,6 @@
 
 module tdm_search_gather #(
   parameter int unsigned LEVEL = 0,
-  parameter int unsigned LEVELS = tdm_pkg::NUM_LEVELS,
   parameter int unsigned M_MAX = tdm_pkg::MAX_M,
   parameter int unsigned RES_DEPTH = 8,
   localparam int unsigned INDEX_W = (M_MAX > 1) ? $clog2(M_MAX) : 1,
@@ -29,10 +28,11 @@ module tdm_search_gather #(
   output logic                               ctx_ready,
   input  logic                               ctx_work,
   input  logic                               ctx_holds_bank,
-  input  tdm_pkg::tdm_tok_t                  ctx_tok,
+  input  logic                               ctx_root,
+  input  tdm_search_pkg::stage_tok_t         ctx_tok,
   output logic                               out_valid,
   input  logic                               out_ready,
-  output tdm_pkg::tdm_tok_t                  out_tok,
+  output tdm_search_pkg::stage_tok_t         out_tok,
   output logic                               out_holds_bank,
   output logic                               head_load,
   output logic [COUNT_W-1:0]                 result_count,
@@ -125,14 +125,12 @@ module tdm_search_gather #(
   logic gather_go;
   logic out_free;
   logic [M_W-1:0] kept;
-  logic gather_root;
-  tdm_tok_t gathered;
+  stage_tok_t gathered;
 
   assign out_free = !out_valid || out_ready;
   assign gather_go = ctx_valid && out_free && (!ctx_work || head_valid);
   assign head_take = gather_go && ctx_work;
   assign ctx_ready = gather_go;
-  assign gather_root = (top_levels(ctx_tok.job.layers, 5'(LEVELS)) == 5'(LEVEL + 1));
   assign kept = (CAND_W'(head_info.m) > head_info.evaluated) ? M_W'(head_info.evaluated)
                                                              : head_info.m;
 
@@ -155,7 +153,7 @@ module tdm_search_gather #(
           parent = head_list[entry][RANK_W+:INDEX_W];
           gathered.metric[entry] = head_list[entry][RANK_W+INDEX_W+POS_W+:MET_W];
           for (int unsigned level = LEVEL + 1; level < NUM_LEVELS; level++) begin
-            gathered.sym[entry][level] = gather_root ? '0 : ctx_tok.sym[parent][level];
+            gathered.sym[entry][level] = ctx_root ? '0 : ctx_tok.sym[parent][level];
           end
           gathered.sym[entry][LEVEL] = child_symbol($signed(head_info.x0[parent]), rank,
                                                     head_info.dir[parent]);

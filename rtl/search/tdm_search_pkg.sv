@@ -8,6 +8,28 @@ package tdm_search_pkg;
   localparam logic signed [X0_W+1:0] SYM_HIGH = (X0_W + 2)'(2 ** (tdm_pkg::SYM_W - 1) - 1);
   localparam logic signed [X0_W+1:0] SYM_LOW = -(X0_W + 2)'(2 ** (tdm_pkg::SYM_W - 1));
 
+  // Job fields that the stages read, held once per sequence number
+  typedef struct packed {
+    logic [tdm_pkg::LAYER_W-1:0] layers;
+    tdm_pkg::tdm_mod_e [tdm_pkg::MAX_LAYERS-1:0] mods;
+    logic [tdm_pkg::M_W-1:0] m;
+    logic adaptive_en;
+  } job_params_t;
+
+  // Token between the stages, whose job is named by its sequence number alone
+  typedef struct packed {
+    logic [tdm_pkg::SEQ_W-1:0] seq;
+    logic [tdm_pkg::PRB_W-1:0] prb;
+    logic [tdm_pkg::RE_IDX_W-1:0] re_idx;
+    tdm_pkg::tdm_re_flags_t flags;
+    tdm_pkg::tdm_prb_flags_t prb_flags;
+    logic [tdm_pkg::C_W-1:0] c_eff;
+    logic signed [tdm_pkg::NUM_LEVELS-1:0][tdm_pkg::VAL_W-1:0] yred;
+    logic [tdm_pkg::CNT_W-1:0] count;
+    logic [tdm_pkg::MAX_M-1:0][tdm_pkg::MET_W-1:0] metric;
+    logic signed [tdm_pkg::MAX_M-1:0][tdm_pkg::NUM_LEVELS-1:0][tdm_pkg::SYM_W-1:0] sym;
+  } stage_tok_t;
+
   // Levels in use, 2L, clipped to the instance
   function automatic logic [4:0] top_levels(logic [tdm_pkg::LAYER_W-1:0] layers, logic [4:0] levels);
     logic [5:0] doubled;

@@ -9,10 +9,11 @@ module tdm_search_stage #(
   input  logic                         rst_n,
   input  logic                         in_valid,
   output logic                         in_ready,
-  input  tdm_pkg::tdm_tok_t            in_tok,
+  input  tdm_search_pkg::stage_tok_t   in_tok,
   output logic                         out_valid,
   input  logic                         out_ready,
-  output tdm_pkg::tdm_tok_t            out_tok,
+  output tdm_search_pkg::stage_tok_t   out_tok,
+  input  tdm_search_pkg::job_params_t [tdm_pkg::JOB_QUEUE_DEPTH-1:0] jobs,
   input  logic                         load_valid,
   input  logic                         load_bank,
   input  logic [3:0]                   load_level,
@@ -61,7 +62,8 @@ module tdm_search_stage #(
   typedef struct packed {
     logic work;
     logic holds_bank;
-    tdm_job_t job;
+    logic root;
+    logic [SEQ_W-1:0] seq;
     logic [PRB_W-1:0] prb;
     logic [RE_IDX_W-1:0] re_idx;
     tdm_re_flags_t flags;
@@ -108,6 +110,7 @@ module tdm_search_stage #(
   end
 
   // Token at the input
+  job_params_t job;
   logic [4:0] two_l;
   logic used;
   logic root;
@@ -130,12 +133,14 @@ module tdm_search_stage #(
   logic issue;
   logic pop;
 
-  assign two_l = top_levels(in_tok.job.layers, 5'(LEVELS));
+  // Read the job's fields from the pipeline's table
+  assign job = jobs[in_tok.seq];
+  assign two_l = top_levels(job.layers, 5'(LEVELS));
   assign used = 5'(LEVEL) < two_l;
   assign root = 5'(LEVEL + 1) == two_l;
   // A token of a PRB with state uses its bank, erased or not, unless its job has ended. The
   // decision is taken once, at the input, and travels with the token to its release.
-  assign needs_bank = !in_tok.flags.no_state && !ended[in_tok.job.seq];
+  assign needs_bank = !in_tok.flags.no_state && !ended[in_tok.seq];
   assign bank_ok = !needs_bank || bank_valid[in_tok.flags.bank];
   assign erase_now = !needs_bank || bank_erase[in_tok.flags.bank];
   assign work = needs_bank && !bank_erase[in_tok.flags.bank] && !in_tok.flags.erased
@@ -149,17 +154,17 @@ module tdm_search_stage #(
     end else begin
       survivors = in_tok.count;
     end
-    if (in_tok.job.m == '0) begin
+    if (job.m == '0) begin
       m_eff = M_W'(1);
-    end else if (in_tok.job.m > M_W'(M_MAX)) begin
+    end else if (job.m > M_W'(M_MAX)) begin
       m_eff = M_W'(M_MAX);
     end else begin
-      m_eff = in_tok.job.m;
+      m_eff = job.m;
     end
     widest = '0;
     for (int unsigned layer = 0; layer < MAX_LAYERS; layer++) begin
-      if (LAYER_W'(layer) < in_tok.job.layers && mod_half_bits(in_tok.job.mods[layer]) > widest) begin
-        widest = mod_half_bits(in_tok.job.mods[layer]);
+      if (LAYER_W'(layer) < job.layers && mod_half_bits(job.mods[layer]) > widest) begin
+        widest = mod_half_bits(job.mods[layer]);
       end
     end
     children = (widest >= 3'd3) ? M_W'(MAX_CHILDREN) : M_W'(1) << widest;
@@ -237,13 +242,14 @@ module tdm_search_stage #(
   ctx_t ctx_in;
   ctx_t ctx_out;
 
-  tdm_tok_t ctx_out_tok;
+  stage_tok_t ctx_out_tok;
 
   // Pack the token without its metrics, lower symbols and upper targets
   always_comb begin
     ctx_in.work = work;
     ctx_in.holds_bank = needs_bank;
-    ctx_in.job = in_tok.job;
+    ctx_in.root = root;
+    ctx_in.seq = in_tok.seq;
     ctx_in.prb = in_tok.prb;
     ctx_in.re_idx = in_tok.re_idx;
     ctx_in.flags = in_tok.flags;
@@ -265,7 +271,7 @@ module tdm_search_stage #(
   // Unpack it with zeros in their place
   always_comb begin
     ctx_out_tok = '0;
-    ctx_out_tok.job = ctx_out.job;
+    ctx_out_tok.seq = ctx_out.seq;
     ctx_out_tok.prb = ctx_out.prb;
     ctx_out_tok.re_idx = ctx_out.re_idx;
     ctx_out_tok.flags = ctx_out.flags;
@@ -397,11 +403,11 @@ module tdm_search_stage #(
     .in_slot(alloc_ptr),
     .in_pm(start_pm),
     .in_survivors(survivors),
-    .in_layers(in_tok.job.layers),
+    .in_layers(job.layers),
     .in_children(children),
     .in_m(m_eff),
     .in_c_eff(in_tok.c_eff),
-    .in_adaptive(in_tok.job.adaptive_en),
+    .in_adaptive(job.adaptive_en),
     .in_root(root),
     .watchdog_limit(watchdog_limit),
     .out_valid(count_valid),
@@ -571,7 +577,6 @@ module tdm_search_stage #(
   // Survivor gather and output
   tdm_search_gather #(
     .LEVEL(LEVEL),
-    .LEVELS(LEVELS),
     .M_MAX(M_MAX),
     .RES_DEPTH(RES_DEPTH)
   ) u_gather (
@@ -591,6 +596,7 @@ module tdm_search_stage #(
     .ctx_ready(ctx_out_ready),
     .ctx_work(ctx_out.work),
     .ctx_holds_bank(ctx_out.holds_bank),
+    .ctx_root(ctx_out.root),
     .ctx_tok(ctx_out_tok),
     .out_valid(out_valid),
     .out_ready(out_ready),

@@ -16,6 +16,8 @@ JOB_FIELDS = [
     ("mods", 2, 8), ("delta", 7), ("m", 4), ("c", 8), ("adaptive_en", 1), ("lll_en", 1),
     ("swap_cap", 8), ("llr_scale", 8),
 ]
+# Job fields that the pipeline does not keep, so they leave as zero
+DROPPED_JOB_FIELDS = ("first_prb", "prb_count", "delta", "c", "lll_en", "swap_cap", "llr_scale")
 FLAG_FIELDS = [
     ("first_of_prb", 1), ("last_of_prb", 1), ("first_of_job", 1), ("last_of_job", 1),
     ("erased", 1), ("no_state", 1), ("marker", 1), ("tightened", 1), ("watchdog", 1), ("bank", 1),
@@ -153,6 +155,8 @@ def expected_token(token, state, job, watchdog_limit, bank_erased=False):
     """Output token of the whole search for one input token, and the stage loads."""
     expected = copy.deepcopy(token)
     flags = token["flags"]
+    for field in DROPPED_JOB_FIELDS:
+        expected["job"][field] = 0
 
     # Each stage drops the targets of its own level and above, so none leave the last one
     expected["yred"] = [0] * NUM_LEVELS

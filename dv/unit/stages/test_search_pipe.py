@@ -131,7 +131,16 @@ class Bench:
 
     async def source(self):
         dut = self.dut
+        sent = 0
+        last_of_seq = {}
         for prb in self.prbs:
+            # Reuse a sequence number only once the tokens of its last job have left, as the
+            # job queue does
+            seq = prb.job.seq
+            while self.received < last_of_seq.get(seq, 0):
+                await RisingEdge(dut.clk)
+            sent += len(prb.tokens)
+            last_of_seq[seq] = sent
             for token in prb.tokens:
                 word = st.pack_token(token)
                 while self.rng.random() >= self.in_rate:
