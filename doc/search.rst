@@ -297,14 +297,19 @@ A token with work then sends its survivors to the centre unit two at a time, one
 cycle, and the input takes the next token after the last pair.
 
 The enumerator takes the slots in order once both the centre and the count of a slot have
-landed, and it issues one batch of eight candidates a cycle. The selection network reduces
-the batches of an RE to one list, which enters the result queue. The parents of the RE
-(centres, directions, evaluated count, cut flag and ``M``) entered the parent queue when its
-enumeration started. Both queues hold 8 entries, and an enumeration starts only with a free
-parent entry, so a final list always finds room. The heads of both queues move together into
-a head register, and the output register is loaded from that register and the head of the
-context queue. A token without work leaves from the context queue alone, with its metrics
-zero.
+landed, and it issues one batch of eight candidates a cycle. It takes the batch count and row
+bases of a slot at the start, and the parents (centres, directions, metrics and the diagonal)
+one cycle later. By then the last batch of the previous RE has read its parents, so the
+enumerator holds a single copy of them. The slot is not written again before that cycle,
+because a new RE takes it no earlier and its results arrive much later.
+
+The selection network reduces the batches of an RE to one list, which enters the result
+queue. The parents of the RE (centres, directions, evaluated count, cut flag and ``M``)
+entered the parent queue when its enumeration started. Both queues hold 8 entries, and an
+enumeration starts only with a free parent entry, so a final list always finds room. The heads
+of both queues move together into a head register, and the output register is loaded from
+that register and the head of the context queue. A token without work leaves from the
+context queue alone, with its metrics zero.
 
 .. list-table::
    :header-rows: 1
@@ -368,6 +373,35 @@ because each of those tokens releases its bank when it leaves. A bank is reporte
 once the count is zero, so after an abort the loader can refill a bank as soon as its last
 token has left the stage.
 
+Job table
+~~~~~~~~~
+
+Between the stages a token names its job by its sequence number alone. ``tdm_search_pipe``
+holds one entry per sequence number with the job fields that a later part reads:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - read by
+   * - ``layers``, ``mods``, ``m``, ``adaptive_en``
+     - every stage, at the start of a token
+   * - ``layers``, ``mods``
+     - ``tdm_llr`` and ``tdm_out``
+   * - ``tag``
+     - ``tdm_out`` and the watchdog event of ``tdm_search``
+
+Every token that enters the pipeline writes its job's entry, and the output restores the
+fields from it, so ``tdm_llr`` receives the same token as before. The other job fields
+(``first_prb``, ``prb_count``, ``delta``, ``c``, ``lll_en``, ``swap_cap`` and ``llr_scale``)
+are not kept and leave the pipeline as zero. The token carries ``c_eff`` instead of ``c``.
+
+An entry holds while any token of its job is inside. A sequence number is given to a new job
+only after the completion record of the old one has been written (interface document, section
+"Descriptor and push"), and ``tdm_out`` writes that record with the job's last token. The tokens
+of a job ended by an abort also leave ahead of its record, so the rule holds after an abort as
+well. The pipeline checker asserts it (``a_seq_kept``).
+
 Context queue
 ~~~~~~~~~~~~~
 
@@ -376,9 +410,10 @@ because a token with work leaves with a new list and a token without work leaves
 metrics. The symbols of the stage's own level and below are not kept either, because every
 token enters with them zero. The targets ``yred`` of the stage's own level and above are
 dropped as well, because no later stage reads them, so every token leaves level 0 with all
-targets zero (``tdm_llr`` does not read them). A queue at level ``i`` is therefore
-``132 + 18 * max(1, i) + 80 * max(1, 15 - i)`` bits wide. With 64 by 256 macros this takes 6
-macros at level 0 and 2 at levels 14 and 15, 62 for the 16 stages against 128 for full
+targets zero (``tdm_llr`` does not read them). Of the job the queue keeps the sequence number
+and the token's root decision, which the gather needs. A queue at level ``i`` is therefore
+``50 + 18 * max(1, i) + 80 * max(1, 15 - i)`` bits wide. With 64 by 256 macros this takes 5
+macros at levels 0 to 3 and 2 at levels 12 to 15, 56 for the 16 stages against 128 for full
 tokens.
 
 The queue is a one-port RAM whose read register is the head. An empty head is refilled
@@ -547,6 +582,9 @@ Checkers
      - a token that needs a bank starts only on a valid bank tagged with its
        ``{seq, prb}``, work only with a bank, one final list per RE, every bank release
        matches a last token counted at its start
+   * - ``tdm_search_pipe_checker``
+     - handshakes, tokens leave in order, survivor counts and sorted lists, loads only into
+       free banks, a sequence number keeps its job while any of its tokens is inside
 
 Testbenches
 -----------
