@@ -31,21 +31,14 @@ module tdm_qr_column
   output logic                 busy
 );
 
-  localparam int unsigned PROD_W = 2 * VAL_W;
   // Every partial sum of a projection is at most |q| |a| < 2.5e10 in magnitude, so 36 bits hold
   // each level of its tree.
   localparam int unsigned DOT_W = 36;
   localparam int unsigned DOT_LEVELS = $clog2(ROWS);
   localparam int unsigned R_SHIFT = 18;
-  localparam int unsigned UPD_SHIFT = 14;
-  localparam int unsigned UPD_W = PROD_W + 2 - UPD_SHIFT;
-  localparam int unsigned NEW_W = UPD_W + 1;
   localparam int unsigned SQ_TERMS = 2 * ROWS;
   localparam int unsigned SQ_LEVELS = $clog2(SQ_TERMS);
   localparam logic signed [DOT_W-1:0] R_ROUND = DOT_W'(1 << (R_SHIFT - 1));
-  localparam logic signed [PROD_W:0] UPD_ROUND = 1 << (UPD_SHIFT - 1);
-  localparam int unsigned SPLIT_W = VAL_W / 2;
-  localparam int unsigned PART_W = VAL_W + SPLIT_W + 1;
   localparam int unsigned GROUPS = 4;
 
   // Stage valid bits, from the issue register to the norm
@@ -60,36 +53,7 @@ module tdm_qr_column
     $error("column pipeline has %0d stages, expected %0d", ST_NORM + 1, STAGES);
   end
 
-  typedef logic signed [PROD_W:0] pair_t;
   typedef logic signed [DOT_W-1:0] dot_t;
-  typedef logic signed [UPD_W-1:0] correction_t;
-  typedef logic signed [PART_W-1:0] part_t;
-  typedef part_t [1:0] part_pair_t;
-  typedef logic signed [NORM_W:0] square_t;
-
-  function automatic logic signed [VAL_W-1:0] clamp(input logic signed [NEW_W-1:0] value);
-    if (value > NEW_W'((1 << (VAL_W - 1)) - 1)) begin
-      return VAL_W'((1 << (VAL_W - 1)) - 1);
-    end else if (value < -NEW_W'(1 << (VAL_W - 1))) begin
-      return VAL_W'(-(1 << (VAL_W - 1)));
-    end
-    return VAL_W'(value);
-  endfunction
-
-  // Split the second operand, so that each product is two narrow ones summed in the next stage
-  function automatic part_pair_t split_product(input logic signed [VAL_W-1:0] first,
-                                               input logic signed [VAL_W-1:0] second);
-    split_product[0] = part_t'(first) * part_t'({1'b0, second[SPLIT_W-1:0]});
-    split_product[1] = part_t'(first) * part_t'(signed'(second[VAL_W-1:SPLIT_W]));
-  endfunction
-
-  function automatic dot_t join_parts(input part_pair_t parts);
-    return (dot_t'(parts[1]) <<< SPLIT_W) + dot_t'(parts[0]);
-  endfunction
-
-  function automatic square_t join_square(input part_pair_t parts);
-    return (square_t'(parts[1]) <<< SPLIT_W) + square_t'(parts[0]);
-  endfunction
 
   logic [STAGES-1:0] valid;
   logic [STAGES-1:0] norm_only;
@@ -116,63 +80,61 @@ module tdm_qr_column
 
   assign busy = |valid;
 
-  // Register the issued column, and copy q for each group of multipliers
-  tdm_cval_t [ROWS-1:0] column;
-  tdm_cval_t [ROWS-1:0] unit_dot;
-  tdm_cval_t [ROWS-1:0] unit_update;
+  // Rows of the column: products, update and squares
+  dot_t [ROWS-1:0][1:0] row_dot;
+  tdm_cval_t [GROUPS-1:0] r_reg;
+  tdm_cval_t [ROWS-1:0] new_column;
+  logic [ROWS-1:0][NORM_W-1:0] row_square;
 
-  always_ff @(posedge clk) begin
-    column <= issue_data;
+  for (genvar row = 0; row < ROWS; row++) begin : g_row
+    localparam int unsigned GROUP = row / (ROWS / GROUPS);
+
+    tdm_qr_column_row #(
+      .DOT_W (DOT_W),
+      .NORM_W(NORM_W)
+    ) u_row (
+      .clk        (clk),
+      .load_dot   (issue_valid),
+      .load_update(valid[ST_R-1]),
+      .inject     (inject_valid),
+      .unit       (unit[row]),
+      .issue_data (issue_data[row]),
+      .projection (r_reg[GROUP]),
+      .update_data(update_data[row]),
+      .inject_data(inject_data[row]),
+      .dot_re     (row_dot[row][0]),
+      .dot_im     (row_dot[row][1]),
+      .new_value  (new_column[row]),
+      .square     (row_square[row])
+    );
   end
 
-  // Load each copy in the cycle before its multipliers read it, so that synthesis does not join the two
-  always_ff @(posedge clk) begin
-    if (issue_valid) begin
-      unit_dot <= unit;
-    end
-    if (valid[ST_R-1]) begin
-      unit_update <= unit;
-    end
-  end
-
-  // Partial products of conj(q) and the column
-  part_pair_t [ROWS-1:0][3:0] dot_part;
-
-  for (genvar row = 0; row < ROWS; row++) begin : g_dot
-    always_ff @(posedge clk) begin
-      dot_part[row][0] <= split_product(unit_dot[row].re, column[row].re);
-      dot_part[row][1] <= split_product(unit_dot[row].im, column[row].im);
-      dot_part[row][2] <= split_product(unit_dot[row].re, column[row].im);
-      dot_part[row][3] <= split_product(unit_dot[row].im, column[row].re);
-    end
-  end
-
-  // Sum the parts, then the rows, one adder level a stage
-  dot_t [DOT_LEVELS:0][ROWS-1:0][1:0] dot_sum;
-
-  always_ff @(posedge clk) begin
-    for (int row = 0; row < ROWS; row++) begin
-      dot_sum[0][row][0] <= join_parts(dot_part[row][0]) + join_parts(dot_part[row][1]);
-      dot_sum[0][row][1] <= join_parts(dot_part[row][2]) - join_parts(dot_part[row][3]);
-    end
-  end
+  // Sum the rows, one adder level a stage
+  dot_t [DOT_LEVELS:1][ROWS/2-1:0][1:0] dot_sum;
 
   for (genvar level = 1; level <= DOT_LEVELS; level++) begin : g_dot_tree
     localparam int unsigned TERMS = ROWS >> level;
 
-    always_ff @(posedge clk) begin
-      dot_sum[level] <= '0;
-      for (int term = 0; term < TERMS; term++) begin
-        dot_sum[level][term][0] <= dot_sum[level-1][2*term][0] + dot_sum[level-1][2*term+1][0];
-        dot_sum[level][term][1] <= dot_sum[level-1][2*term][1] + dot_sum[level-1][2*term+1][1];
+    if (level == 1) begin : g_first
+      always_ff @(posedge clk) begin
+        for (int term = 0; term < TERMS; term++) begin
+          dot_sum[1][term][0] <= row_dot[2*term][0] + row_dot[2*term+1][0];
+          dot_sum[1][term][1] <= row_dot[2*term][1] + row_dot[2*term+1][1];
+        end
+      end
+    end else begin : g_next
+      always_ff @(posedge clk) begin
+        dot_sum[level] <= '0;
+        for (int term = 0; term < TERMS; term++) begin
+          dot_sum[level][term][0] <= dot_sum[level-1][2*term][0] + dot_sum[level-1][2*term+1][0];
+          dot_sum[level][term][1] <= dot_sum[level-1][2*term][1] + dot_sum[level-1][2*term+1][1];
+        end
       end
     end
   end
 
   // Round the projection, one copy per group of rows. It stays below 92,800 in magnitude, so it never
   // saturates.
-  tdm_cval_t [GROUPS-1:0] r_reg;
-
   always_ff @(posedge clk) begin
     for (int group = 0; group < GROUPS; group++) begin
       r_reg[group].re <= VAL_W'((dot_sum[DOT_LEVELS][0][0] + R_ROUND) >>> R_SHIFT);
@@ -185,77 +147,21 @@ module tdm_qr_column
   assign r_value = r_reg[0];
   assign update_col = col[ST_R];
 
-  // Partial products of q and the projection, with the column read again
-  part_pair_t [ROWS-1:0][3:0] update_part;
-  tdm_cval_t [ROWS-1:0] update_column;
-
-  for (genvar row = 0; row < ROWS; row++) begin : g_update
-    localparam int unsigned GROUP = row / (ROWS / GROUPS);
-
-    always_ff @(posedge clk) begin
-      update_part[row][0] <= split_product(unit_update[row].re, r_reg[GROUP].re);
-      update_part[row][1] <= split_product(unit_update[row].im, r_reg[GROUP].im);
-      update_part[row][2] <= split_product(unit_update[row].re, r_reg[GROUP].im);
-      update_part[row][3] <= split_product(unit_update[row].im, r_reg[GROUP].re);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    update_column <= update_data;
-  end
-
-  // Round the correction
-  correction_t [ROWS-1:0][1:0] correction;
-  tdm_cval_t [ROWS-1:0] round_column;
-
-  always_ff @(posedge clk) begin
-    for (int row = 0; row < ROWS; row++) begin
-      correction[row][0] <= UPD_W'((pair_t'(join_parts(update_part[row][0])) - pair_t'(join_parts(update_part[row][1]))
-                                    + UPD_ROUND) >>> UPD_SHIFT);
-      correction[row][1] <= UPD_W'((pair_t'(join_parts(update_part[row][2])) + pair_t'(join_parts(update_part[row][3]))
-                                    + UPD_ROUND) >>> UPD_SHIFT);
-    end
-    round_column <= update_column;
-  end
-
-  // Subtract and saturate, or take an injected column as it is
-  tdm_cval_t [ROWS-1:0] new_column;
-
-  always_ff @(posedge clk) begin
-    for (int row = 0; row < ROWS; row++) begin
-      if (inject_valid) begin
-        new_column[row] <= inject_data[row];
-      end else begin
-        new_column[row].re <= clamp(NEW_W'(round_column[row].re) - NEW_W'(correction[row][0]));
-        new_column[row].im <= clamp(NEW_W'(round_column[row].im) - NEW_W'(correction[row][1]));
-      end
-    end
-  end
-
   assign write_valid = valid[ST_WRITE] && !norm_only[ST_WRITE];
   assign write_col = col[ST_WRITE];
   assign write_data = new_column;
 
-  // Partial products of every square
-  part_pair_t [SQ_TERMS-1:0] square_part;
+  // Sum the squares of the rows, one adder level a stage
+  logic [SQ_LEVELS-1:1][SQ_TERMS/2-1:0][NORM_W-1:0] norm_sum;
 
-  for (genvar row = 0; row < ROWS; row++) begin : g_square
-    always_ff @(posedge clk) begin
-      square_part[2*row] <= split_product(new_column[row].re, new_column[row].re);
-      square_part[2*row+1] <= split_product(new_column[row].im, new_column[row].im);
-    end
-  end
-
-  // Sum the parts, then the squares, one adder level a stage
-  logic [SQ_LEVELS-1:0][SQ_TERMS/2-1:0][NORM_W-1:0] norm_sum;
-
-  for (genvar level = 0; level < SQ_LEVELS; level++) begin : g_norm_tree
+  for (genvar level = 1; level < SQ_LEVELS; level++) begin : g_norm_tree
     localparam int unsigned TERMS = SQ_TERMS >> (level + 1);
 
-    if (level == 0) begin : g_first
+    if (level == 1) begin : g_first
       always_ff @(posedge clk) begin
+        norm_sum[1] <= '0;
         for (int term = 0; term < TERMS; term++) begin
-          norm_sum[0][term] <= NORM_W'(join_square(square_part[2*term]) + join_square(square_part[2*term+1]));
+          norm_sum[1][term] <= row_square[2*term] + row_square[2*term+1];
         end
       end
     end else begin : g_next
