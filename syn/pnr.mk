@@ -5,7 +5,8 @@ PNR_CONFIG := syn/pnr/config.mk
 PNR_REPORT := syn/pnr/report.py
 PNR_BUILD := $(BUILD)/pnr
 PNR_CORES ?= 4
-PNR_UNITS ?= out ctl ingest state_buf search_expand qr_scale qr_noise rsqrt lll_lovasz search_centre search_count
+PNR_UNITS ?= out ctl ingest state_buf search_expand qr_scale qr_noise rsqrt lll_lovasz search_centre search_count \
+  qr_column_row
 
 # Instances laid out: top, sources, utilization in percent, height over width and placement density
 PNR_TOP_out := tdm_out_tb_top
@@ -33,6 +34,9 @@ PNR_GROUP_search_centre := search_centre:tdm_search_centre:
 PNR_TOP_search_count := tdm_search_count
 PNR_FILES_search_count := $(BASE_FILES) $(COMMON_FILES) rtl/search/tdm_search_pkg.sv rtl/search/tdm_search_count.sv
 PNR_GROUP_search_count := search_count:tdm_search_count:
+PNR_TOP_qr_column_row := tdm_qr_column_row
+PNR_FILES_qr_column_row := $(BASE_FILES) $(COMMON_FILES) rtl/qr/tdm_qr_column_row.sv
+PNR_GROUP_qr_column_row := qr_column_row:tdm_qr_column_row:
 PNR_UTILIZATION_ingest := 30
 PNR_UTILIZATION_state_buf := 20
 PNR_ASPECT_state_buf := 2.5
