@@ -1,3 +1,4 @@
+rtl/lll/tdm_lll_sr_lane.sv
 rtl/lll/tdm_lll_sr.sv
 rtl/lll/tdm_lll_lovasz.sv
 rtl/lll/tdm_lll_rot.sv
