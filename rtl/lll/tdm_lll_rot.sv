@@ -45,16 +45,10 @@ module tdm_lll_rot
   localparam int unsigned MANT_S_W = RCP_MANT_W + 1;
   localparam int unsigned COEF_PROD_W = WORK_W + MANT_S_W;
   localparam int unsigned G_W = 18;
-  localparam int unsigned ROT_HIGH_W = G_W + HIGH_W;
-  localparam int unsigned ROT_LOW_W = G_W + SPLIT + 1;
-  localparam int unsigned ROT_SUM_W = G_W + WORK_W + 2;
   localparam int unsigned U_W = 17;
   localparam int unsigned V_W = WORK_W + U_W;
   localparam int unsigned LEAD_W = 6;
-  localparam int unsigned TERMS = 12;
-  localparam longint WORK_MAX = (longint'(1) <<< (WORK_W - 1)) - 1;
 
-  typedef logic signed [WORK_W-1:0] work_t;
   typedef logic signed [G_W-1:0] coef_t;
 
   // Root of n2 and the product of the two old reciprocals
@@ -79,10 +73,10 @@ module tdm_lll_rot
   logic signed [COEF_PROD_W-1:0] pa_im;
   logic signed [COEF_PROD_W-1:0] pc;
 
-  // Rotation coefficients, one copy per lane, kept apart in synthesis like the mantissa copies
-  (* keep *) coef_t ga_re [MAX_LAYERS];
-  (* keep *) coef_t ga_im [MAX_LAYERS];
-  (* keep *) coef_t gc [MAX_LAYERS];
+  // Rotation coefficients of the lanes
+  coef_t ga_re_next;
+  coef_t ga_im_next;
+  coef_t gc_next;
 
   // Reciprocal of the lower diagonal
   logic [V_W-1:0] v_high;
@@ -91,33 +85,6 @@ module tdm_lll_rot
   logic [V_W-1:0] v_sum;
   logic [LEAD_W-1:0] v_lead;
   logic [LEAD_W-1:0] v_lead_next;
-
-  // Rotation lanes, one copy of each row operand per coefficient (ga.re, ga.im and gc)
-  (* keep *) work_t rot_x_re [3][MAX_LAYERS];
-  (* keep *) work_t rot_x_im [3][MAX_LAYERS];
-  (* keep *) work_t rot_y_re [3][MAX_LAYERS];
-  (* keep *) work_t rot_y_im [3][MAX_LAYERS];
-  logic signed [ROT_HIGH_W-1:0] rp_high [MAX_LAYERS][TERMS];
-  logic signed [ROT_LOW_W-1:0] rp_low [MAX_LAYERS][TERMS];
-
-  function automatic work_t sat_work(input logic signed [ROT_SUM_W+1:0] value);
-    if (value > (ROT_SUM_W + 2)'(WORK_MAX)) begin
-      return WORK_W'(WORK_MAX);
-    end else if (value < -(ROT_SUM_W + 2)'(WORK_MAX) - (ROT_SUM_W + 2)'(1)) begin
-      return WORK_W'(-WORK_MAX - 1);
-    end
-    return value[WORK_W-1:0];
-  endfunction
-
-  // Term of a rotated value from its two halves
-  function automatic logic signed [ROT_SUM_W+1:0] term(input logic signed [ROT_HIGH_W-1:0] high,
-                                                     input logic signed [ROT_LOW_W-1:0] low);
-    return ((ROT_SUM_W + 2)'(high) <<< SPLIT) + (ROT_SUM_W + 2)'(low);
-  endfunction
-
-  function automatic work_t rounded(input logic signed [ROT_SUM_W+1:0] value);
-    return sat_work((value + (ROT_SUM_W + 2)'(1 << 15)) >>> 16);
-  endfunction
 
   // Old reciprocals, multiplied during the exchange
   always_ff @(posedge clk) begin
@@ -163,13 +130,12 @@ module tdm_lll_rot
   always_ff @(posedge clk) begin
     if (coef_round) begin
       n_val <= WORK_W'((pn + (2 * RCP_MANT_W)'(1 << (28 - rot_exp))) >> (29 - rot_exp));
-      for (int lane = 0; lane < MAX_LAYERS; lane++) begin
-        ga_re[lane] <= G_W'((pa_re + coef_bias) >>> (rot_exp - 1));
-        ga_im[lane] <= G_W'((pa_im + coef_bias) >>> (rot_exp - 1));
-        gc[lane] <= G_W'((pc + coef_bias) >>> (rot_exp - 1));
-      end
     end
   end
+
+  assign ga_re_next = G_W'((pa_re + coef_bias) >>> (rot_exp - 1));
+  assign ga_im_next = G_W'((pa_im + coef_bias) >>> (rot_exp - 1));
+  assign gc_next = G_W'((pc + coef_bias) >>> (rot_exp - 1));
 
   // Reciprocals of the new diagonal
   always_ff @(posedge clk) begin
@@ -204,64 +170,27 @@ module tdm_lll_rot
     rcp_bottom.shift = RCP_SHIFT_W'(31) + rcp_b.shift + rcp_c.shift - RCP_SHIFT_W'(v_lead);
   end
 
-  // Rows to rotate
-  always_ff @(posedge clk) begin
-    if (load_rows) begin
-      for (int copy = 0; copy < 3; copy++) begin
-        for (int lane = 0; lane < MAX_LAYERS; lane++) begin
-          rot_x_re[copy][lane] <= sel_x_re[lane];
-          rot_x_im[copy][lane] <= sel_x_im[lane];
-          rot_y_re[copy][lane] <= sel_y_re[lane];
-          rot_y_im[copy][lane] <= sel_y_im[lane];
-        end
-      end
-    end
-  end
-
-  // Rotation products, each split at bit 12 of the row operand
-  always_ff @(posedge clk) begin
-    if (rotate) begin
-      for (int lane = 0; lane < MAX_LAYERS; lane++) begin
-        rp_high[lane][0] <= ga_re[lane] * $signed(rot_x_re[0][lane][WORK_W-1:SPLIT]);
-        rp_high[lane][1] <= ga_im[lane] * $signed(rot_x_im[1][lane][WORK_W-1:SPLIT]);
-        rp_high[lane][2] <= ga_re[lane] * $signed(rot_x_im[0][lane][WORK_W-1:SPLIT]);
-        rp_high[lane][3] <= ga_im[lane] * $signed(rot_x_re[1][lane][WORK_W-1:SPLIT]);
-        rp_high[lane][4] <= gc[lane] * $signed(rot_y_re[2][lane][WORK_W-1:SPLIT]);
-        rp_high[lane][5] <= gc[lane] * $signed(rot_y_im[2][lane][WORK_W-1:SPLIT]);
-        rp_high[lane][6] <= gc[lane] * $signed(rot_x_re[2][lane][WORK_W-1:SPLIT]);
-        rp_high[lane][7] <= gc[lane] * $signed(rot_x_im[2][lane][WORK_W-1:SPLIT]);
-        rp_high[lane][8] <= ga_re[lane] * $signed(rot_y_re[0][lane][WORK_W-1:SPLIT]);
-        rp_high[lane][9] <= ga_im[lane] * $signed(rot_y_im[1][lane][WORK_W-1:SPLIT]);
-        rp_high[lane][10] <= ga_re[lane] * $signed(rot_y_im[0][lane][WORK_W-1:SPLIT]);
-        rp_high[lane][11] <= ga_im[lane] * $signed(rot_y_re[1][lane][WORK_W-1:SPLIT]);
-        rp_low[lane][0] <= ga_re[lane] * $signed({1'b0, rot_x_re[0][lane][SPLIT-1:0]});
-        rp_low[lane][1] <= ga_im[lane] * $signed({1'b0, rot_x_im[1][lane][SPLIT-1:0]});
-        rp_low[lane][2] <= ga_re[lane] * $signed({1'b0, rot_x_im[0][lane][SPLIT-1:0]});
-        rp_low[lane][3] <= ga_im[lane] * $signed({1'b0, rot_x_re[1][lane][SPLIT-1:0]});
-        rp_low[lane][4] <= gc[lane] * $signed({1'b0, rot_y_re[2][lane][SPLIT-1:0]});
-        rp_low[lane][5] <= gc[lane] * $signed({1'b0, rot_y_im[2][lane][SPLIT-1:0]});
-        rp_low[lane][6] <= gc[lane] * $signed({1'b0, rot_x_re[2][lane][SPLIT-1:0]});
-        rp_low[lane][7] <= gc[lane] * $signed({1'b0, rot_x_im[2][lane][SPLIT-1:0]});
-        rp_low[lane][8] <= ga_re[lane] * $signed({1'b0, rot_y_re[0][lane][SPLIT-1:0]});
-        rp_low[lane][9] <= ga_im[lane] * $signed({1'b0, rot_y_im[1][lane][SPLIT-1:0]});
-        rp_low[lane][10] <= ga_re[lane] * $signed({1'b0, rot_y_im[0][lane][SPLIT-1:0]});
-        rp_low[lane][11] <= ga_im[lane] * $signed({1'b0, rot_y_re[1][lane][SPLIT-1:0]});
-      end
-    end
-  end
-
-  // Rotated rows
-  always_comb begin
-    for (int lane = 0; lane < MAX_LAYERS; lane++) begin
-      top_re[lane] = rounded(term(rp_high[lane][0], rp_low[lane][0]) + term(rp_high[lane][1], rp_low[lane][1])
-                             + term(rp_high[lane][4], rp_low[lane][4]));
-      top_im[lane] = rounded(term(rp_high[lane][2], rp_low[lane][2]) - term(rp_high[lane][3], rp_low[lane][3])
-                             + term(rp_high[lane][5], rp_low[lane][5]));
-      bottom_re[lane] = rounded(term(rp_high[lane][6], rp_low[lane][6]) - term(rp_high[lane][8], rp_low[lane][8])
-                                + term(rp_high[lane][9], rp_low[lane][9]));
-      bottom_im[lane] = rounded(term(rp_high[lane][7], rp_low[lane][7]) - term(rp_high[lane][10], rp_low[lane][10])
-                                - term(rp_high[lane][11], rp_low[lane][11]));
-    end
+  // Rotation lanes
+  for (genvar lane = 0; lane < MAX_LAYERS; lane++) begin : g_lane
+    tdm_lll_rot_lane #(
+      .WORK_W (WORK_W)
+    ) u_lane (
+      .clk        (clk),
+      .coef_round (coef_round),
+      .load_rows  (load_rows),
+      .rotate     (rotate),
+      .ga_re_next (ga_re_next),
+      .ga_im_next (ga_im_next),
+      .gc_next    (gc_next),
+      .sel_x_re   (sel_x_re[lane]),
+      .sel_x_im   (sel_x_im[lane]),
+      .sel_y_re   (sel_y_re[lane]),
+      .sel_y_im   (sel_y_im[lane]),
+      .top_re     (top_re[lane]),
+      .top_im     (top_im[lane]),
+      .bottom_re  (bottom_re[lane]),
+      .bottom_im  (bottom_im[lane])
+    );
   end
 
 endmodule
