@@ -4,7 +4,8 @@ module tdm_lll_rot
   import tdm_pkg::*;
 #(
   parameter  int unsigned WORK_W = 24,
-  parameter  int unsigned EXP_W  = 5
+  parameter  int unsigned EXP_W  = 5,
+  parameter  int unsigned LANES  = MAX_LAYERS
 ) (
   input  logic                              clk,
 
@@ -26,18 +27,18 @@ module tdm_lll_rot
   input  logic [EXP_W-1:0]                  root_exp,
   input  logic [RCP_MANT_W-1:0]             root_norm,
 
-  input  logic signed [WORK_W-1:0]          sel_x_re [MAX_LAYERS],
-  input  logic signed [WORK_W-1:0]          sel_x_im [MAX_LAYERS],
-  input  logic signed [WORK_W-1:0]          sel_y_re [MAX_LAYERS],
-  input  logic signed [WORK_W-1:0]          sel_y_im [MAX_LAYERS],
+  input  logic signed [WORK_W-1:0]          sel_x_re [LANES],
+  input  logic signed [WORK_W-1:0]          sel_x_im [LANES],
+  input  logic signed [WORK_W-1:0]          sel_y_re [LANES],
+  input  logic signed [WORK_W-1:0]          sel_y_im [LANES],
 
   output logic signed [WORK_W-1:0]          n_val,
   output tdm_rcp_t                          rcp_top,
   output tdm_rcp_t                          rcp_bottom,
-  output logic signed [WORK_W-1:0]          top_re [MAX_LAYERS],
-  output logic signed [WORK_W-1:0]          top_im [MAX_LAYERS],
-  output logic signed [WORK_W-1:0]          bottom_re [MAX_LAYERS],
-  output logic signed [WORK_W-1:0]          bottom_im [MAX_LAYERS]
+  output logic signed [WORK_W-1:0]          top_re [LANES],
+  output logic signed [WORK_W-1:0]          top_im [LANES],
+  output logic signed [WORK_W-1:0]          bottom_re [LANES],
+  output logic signed [WORK_W-1:0]          bottom_im [LANES]
 );
 
   localparam int unsigned SPLIT = 12;
@@ -171,7 +172,7 @@ module tdm_lll_rot
   end
 
   // Rotation lanes
-  for (genvar lane = 0; lane < MAX_LAYERS; lane++) begin : g_lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     tdm_lll_rot_lane #(
       .WORK_W (WORK_W)
     ) u_lane (

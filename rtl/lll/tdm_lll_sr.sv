@@ -4,6 +4,7 @@ module tdm_lll_sr
   import tdm_pkg::*;
 #(
   parameter  int unsigned WORK_W = 24,
+  parameter  int unsigned LANES  = MAX_LAYERS,
   localparam int unsigned MU_W   = 16
 ) (
   input  logic                              clk,
@@ -20,29 +21,29 @@ module tdm_lll_sr
   input  logic signed [WORK_W-1:0]          sel_x_im,
   input  logic signed [WORK_W-1:0]          sel_diag,
   input  tdm_rcp_t                          sel_rcp,
-  input  logic signed [WORK_W-1:0]          sel_col_w_re [MAX_LAYERS],
-  input  logic signed [WORK_W-1:0]          sel_col_w_im [MAX_LAYERS],
-  input  logic signed [TENT_W-1:0]          sel_col_t_re [MAX_LAYERS],
-  input  logic signed [TENT_W-1:0]          sel_col_t_im [MAX_LAYERS],
-  input  logic signed [TENT_W-1:0]          sel_row_ti_re [MAX_LAYERS],
-  input  logic signed [TENT_W-1:0]          sel_row_ti_im [MAX_LAYERS],
-  input  logic signed [WORK_W-1:0]          sel_tgt_w_re [MAX_LAYERS],
-  input  logic signed [WORK_W-1:0]          sel_tgt_w_im [MAX_LAYERS],
-  input  logic signed [TENT_W-1:0]          sel_tgt_t_re [MAX_LAYERS],
-  input  logic signed [TENT_W-1:0]          sel_tgt_t_im [MAX_LAYERS],
-  input  logic signed [TENT_W-1:0]          sel_tgt_ti_re [MAX_LAYERS],
-  input  logic signed [TENT_W-1:0]          sel_tgt_ti_im [MAX_LAYERS],
+  input  logic signed [WORK_W-1:0]          sel_col_w_re [LANES],
+  input  logic signed [WORK_W-1:0]          sel_col_w_im [LANES],
+  input  logic signed [TENT_W-1:0]          sel_col_t_re [LANES],
+  input  logic signed [TENT_W-1:0]          sel_col_t_im [LANES],
+  input  logic signed [TENT_W-1:0]          sel_row_ti_re [LANES],
+  input  logic signed [TENT_W-1:0]          sel_row_ti_im [LANES],
+  input  logic signed [WORK_W-1:0]          sel_tgt_w_re [LANES],
+  input  logic signed [WORK_W-1:0]          sel_tgt_w_im [LANES],
+  input  logic signed [TENT_W-1:0]          sel_tgt_t_re [LANES],
+  input  logic signed [TENT_W-1:0]          sel_tgt_t_im [LANES],
+  input  logic signed [TENT_W-1:0]          sel_tgt_ti_re [LANES],
+  input  logic signed [TENT_W-1:0]          sel_tgt_ti_im [LANES],
 
   output logic                              mu_zero,
   output logic                              mu_applied,
   output logic                              overflow,
   output logic                              needs_correction,
-  output logic signed [WORK_W-1:0]          new_w_re [MAX_LAYERS],
-  output logic signed [WORK_W-1:0]          new_w_im [MAX_LAYERS],
-  output logic signed [TENT_W-1:0]          new_t_re [MAX_LAYERS],
-  output logic signed [TENT_W-1:0]          new_t_im [MAX_LAYERS],
-  output logic signed [TENT_W-1:0]          new_ti_re [MAX_LAYERS],
-  output logic signed [TENT_W-1:0]          new_ti_im [MAX_LAYERS]
+  output logic signed [WORK_W-1:0]          new_w_re [LANES],
+  output logic signed [WORK_W-1:0]          new_w_im [LANES],
+  output logic signed [TENT_W-1:0]          new_t_re [LANES],
+  output logic signed [TENT_W-1:0]          new_t_im [LANES],
+  output logic signed [TENT_W-1:0]          new_ti_re [LANES],
+  output logic signed [TENT_W-1:0]          new_ti_im [LANES]
 );
 
   localparam int unsigned SPLIT = 12;
@@ -161,11 +162,13 @@ module tdm_lll_sr
   end
 
   // Lanes of the update
-  work_t sum_w_re [MAX_LAYERS];
-  work_t sum_w_im [MAX_LAYERS];
-  logic [MAX_LAYERS-1:0] outside;
+  work_t sum_w_re [LANES];
+  work_t sum_w_im [LANES];
+  work_t row_sum_re;
+  work_t row_sum_im;
+  logic [LANES-1:0] outside;
 
-  for (genvar lane = 0; lane < MAX_LAYERS; lane++) begin : g_lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     tdm_lll_sr_lane #(
       .WORK_W (WORK_W)
     ) u_lane (
@@ -202,11 +205,23 @@ module tdm_lll_sr
     );
   end
 
+  // Select the new entry of the row. A reduced lane count keeps lane 0 for the rows above it.
+  always_comb begin
+    row_sum_re = sum_w_re[0];
+    row_sum_im = sum_w_im[0];
+    for (int lane = 1; lane < LANES; lane++) begin
+      if (int'(row) == lane) begin
+        row_sum_re = sum_w_re[lane];
+        row_sum_im = sum_w_im[lane];
+      end
+    end
+  end
+
   // Register the entry that the correction looks at
   always_ff @(posedge clk) begin
     if (sum) begin
-      check_re <= sum_w_re[row];
-      check_im <= sum_w_im[row];
+      check_re <= row_sum_re;
+      check_im <= row_sum_im;
     end else if (round) begin
       check_re <= x_re;
       check_im <= x_im;
