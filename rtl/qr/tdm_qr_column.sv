@@ -36,9 +36,12 @@ module tdm_qr_column
   localparam int unsigned DOT_W = 36;
   localparam int unsigned DOT_LEVELS = $clog2(ROWS);
   localparam int unsigned R_SHIFT = 18;
+  localparam int unsigned PROJ_SHIFT = 16;
+  localparam int unsigned PROJ_W = VAL_W + 2;
   localparam int unsigned SQ_TERMS = 2 * ROWS;
   localparam int unsigned SQ_LEVELS = $clog2(SQ_TERMS);
   localparam logic signed [DOT_W-1:0] R_ROUND = DOT_W'(1 << (R_SHIFT - 1));
+  localparam logic signed [DOT_W-1:0] PROJ_ROUND = DOT_W'(1 << (PROJ_SHIFT - 1));
   localparam int unsigned GROUPS = 4;
 
   // Stage valid bits, from the issue register to the norm
@@ -54,6 +57,12 @@ module tdm_qr_column
   end
 
   typedef logic signed [DOT_W-1:0] dot_t;
+  typedef logic signed [PROJ_W-1:0] projection_t;
+
+  typedef struct packed {
+    projection_t re;
+    projection_t im;
+  } projection_cval_t;
 
   logic [STAGES-1:0] valid;
   logic [STAGES-1:0] norm_only;
@@ -82,7 +91,8 @@ module tdm_qr_column
 
   // Rows of the column: products, update and squares
   dot_t [ROWS-1:0][1:0] row_dot;
-  tdm_cval_t [GROUPS-1:0] r_reg;
+  tdm_cval_t r_reg;
+  projection_cval_t [GROUPS-1:0] projection;
   tdm_cval_t [ROWS-1:0] new_column;
   logic [ROWS-1:0][NORM_W-1:0] row_square;
 
@@ -91,6 +101,7 @@ module tdm_qr_column
 
     tdm_qr_column_row #(
       .DOT_W (DOT_W),
+      .PROJ_W(PROJ_W),
       .NORM_W(NORM_W)
     ) u_row (
       .clk        (clk),
@@ -99,7 +110,8 @@ module tdm_qr_column
       .inject     (inject_valid),
       .unit       (unit[row]),
       .issue_data (issue_data[row]),
-      .projection (r_reg[GROUP]),
+      .projection_re(projection[GROUP].re),
+      .projection_im(projection[GROUP].im),
       .update_data(update_data[row]),
       .inject_data(inject_data[row]),
       .dot_re     (row_dot[row][0]),
@@ -133,18 +145,22 @@ module tdm_qr_column
     end
   end
 
-  // Round the projection, one copy per group of rows. It stays below 92,800 in magnitude, so it never
-  // saturates.
+  // Round the projection for R, and once more with two more fraction bits, one copy per group of
+  // rows, for the update. The update uses the finer value because rounding it to the format of R
+  // leaves up to 2 LSB of every earlier unit column in the residual, which swamps the last pivot of
+  // an ill-conditioned channel. Neither value can saturate (below 92,800 and 371,200).
   always_ff @(posedge clk) begin
+    r_reg.re <= VAL_W'((dot_sum[DOT_LEVELS][0][0] + R_ROUND) >>> R_SHIFT);
+    r_reg.im <= VAL_W'((dot_sum[DOT_LEVELS][0][1] + R_ROUND) >>> R_SHIFT);
     for (int group = 0; group < GROUPS; group++) begin
-      r_reg[group].re <= VAL_W'((dot_sum[DOT_LEVELS][0][0] + R_ROUND) >>> R_SHIFT);
-      r_reg[group].im <= VAL_W'((dot_sum[DOT_LEVELS][0][1] + R_ROUND) >>> R_SHIFT);
+      projection[group].re <= PROJ_W'((dot_sum[DOT_LEVELS][0][0] + PROJ_ROUND) >>> PROJ_SHIFT);
+      projection[group].im <= PROJ_W'((dot_sum[DOT_LEVELS][0][1] + PROJ_ROUND) >>> PROJ_SHIFT);
     end
   end
 
   assign r_valid = valid[ST_R];
   assign r_col = col[ST_R];
-  assign r_value = r_reg[0];
+  assign r_value = r_reg;
   assign update_col = col[ST_R];
 
   assign write_valid = valid[ST_WRITE] && !norm_only[ST_WRITE];

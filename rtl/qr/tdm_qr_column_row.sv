@@ -4,6 +4,7 @@ module tdm_qr_column_row
   import tdm_pkg::*;
 #(
   parameter int unsigned DOT_W  = 36,
+  parameter int unsigned PROJ_W = 20,
   parameter int unsigned NORM_W = 40
 ) (
   input  logic                     clk,
@@ -12,7 +13,8 @@ module tdm_qr_column_row
   input  logic                     inject,
   input  tdm_cval_t                unit,
   input  tdm_cval_t                issue_data,
-  input  tdm_cval_t                projection,
+  input  logic signed [PROJ_W-1:0] projection_re,
+  input  logic signed [PROJ_W-1:0] projection_im,
   input  tdm_cval_t                update_data,
   input  tdm_cval_t                inject_data,
   output logic signed [ DOT_W-1:0] dot_re,
@@ -21,16 +23,20 @@ module tdm_qr_column_row
   output logic        [NORM_W-1:0] square
 );
 
-  localparam int unsigned PROD_W = 2 * VAL_W;
-  localparam int unsigned UPD_SHIFT = 14;
-  localparam int unsigned UPD_W = PROD_W + 2 - UPD_SHIFT;
+  localparam int unsigned UPD_SHIFT = 16;
+  localparam int unsigned UPD_PROD_W = VAL_W + PROJ_W;
+  localparam int unsigned UPD_W = UPD_PROD_W + 2 - UPD_SHIFT;
   localparam int unsigned NEW_W = UPD_W + 1;
-  localparam logic signed [PROD_W:0] UPD_ROUND = 1 << (UPD_SHIFT - 1);
+  localparam logic signed [UPD_PROD_W:0] UPD_ROUND = 1 << (UPD_SHIFT - 1);
   localparam int unsigned SPLIT_W = VAL_W / 2;
   localparam int unsigned PART_W = VAL_W + SPLIT_W + 1;
+  localparam int unsigned PROJ_PART_W = PROJ_W + SPLIT_W + 1;
 
-  typedef logic signed [PROD_W:0] pair_t;
+  typedef logic signed [UPD_PROD_W:0] pair_t;
   typedef logic signed [DOT_W-1:0] dot_t;
+  typedef logic signed [PROJ_W-1:0] projection_t;
+  typedef logic signed [PROJ_PART_W-1:0] projection_part_t;
+  typedef projection_part_t [1:0] projection_pair_t;
   typedef logic signed [UPD_W-1:0] correction_t;
   typedef logic signed [PART_W-1:0] part_t;
   typedef part_t [1:0] part_pair_t;
@@ -50,6 +56,16 @@ module tdm_qr_column_row
                                                input logic signed [VAL_W-1:0] second);
     split_product[0] = part_t'(first) * part_t'({1'b0, second[SPLIT_W-1:0]});
     split_product[1] = part_t'(first) * part_t'(signed'(second[VAL_W-1:SPLIT_W]));
+  endfunction
+
+  function automatic projection_pair_t split_update(input projection_t first,
+                                                    input logic signed [VAL_W-1:0] second);
+    split_update[0] = projection_part_t'(first) * projection_part_t'({1'b0, second[SPLIT_W-1:0]});
+    split_update[1] = projection_part_t'(first) * projection_part_t'(signed'(second[VAL_W-1:SPLIT_W]));
+  endfunction
+
+  function automatic pair_t join_update(input projection_pair_t parts);
+    return (pair_t'(parts[1]) <<< SPLIT_W) + pair_t'(parts[0]);
   endfunction
 
   function automatic dot_t join_parts(input part_pair_t parts);
@@ -96,14 +112,14 @@ module tdm_qr_column_row
   end
 
   // Partial products of q and the projection, with the column read again
-  part_pair_t [3:0] update_part;
+  projection_pair_t [3:0] update_part;
   tdm_cval_t update_column;
 
   always_ff @(posedge clk) begin
-    update_part[0] <= split_product(unit_update.re, projection.re);
-    update_part[1] <= split_product(unit_update.im, projection.im);
-    update_part[2] <= split_product(unit_update.re, projection.im);
-    update_part[3] <= split_product(unit_update.im, projection.re);
+    update_part[0] <= split_update(projection_re, unit_update.re);
+    update_part[1] <= split_update(projection_im, unit_update.im);
+    update_part[2] <= split_update(projection_im, unit_update.re);
+    update_part[3] <= split_update(projection_re, unit_update.im);
     update_column <= update_data;
   end
 
@@ -112,10 +128,8 @@ module tdm_qr_column_row
   tdm_cval_t round_column;
 
   always_ff @(posedge clk) begin
-    correction[0] <= UPD_W'((pair_t'(join_parts(update_part[0])) - pair_t'(join_parts(update_part[1]))
-                             + UPD_ROUND) >>> UPD_SHIFT);
-    correction[1] <= UPD_W'((pair_t'(join_parts(update_part[2])) + pair_t'(join_parts(update_part[3]))
-                             + UPD_ROUND) >>> UPD_SHIFT);
+    correction[0] <= UPD_W'((join_update(update_part[0]) - join_update(update_part[1]) + UPD_ROUND) >>> UPD_SHIFT);
+    correction[1] <= UPD_W'((join_update(update_part[2]) + join_update(update_part[3]) + UPD_ROUND) >>> UPD_SHIFT);
     round_column <= update_column;
   end
 
