@@ -17,6 +17,9 @@ module tdm_ingest_buffers_checker
     input logic [CHBUF_PRBS-1:0] allocated,
     input logic [CHBUF_PRBS-1:0] zombie,
     input logic [CH_ENTRY_W-1:0] pick_entry,
+    input logic                  free_valid,
+    input logic                  free_by_name,
+    input logic [CHBUF_PRBS-1:0] free_mask,
 
     input logic [          REBUF_COUNT_W-1:0] count,
     input logic                               write_take,
@@ -66,6 +69,12 @@ module tdm_ingest_buffers_checker
   assert property (@(posedge clk) disable iff (!rst_n) (zombie & ~allocated) == '0)
   else $error("entry of an ended job marked free");
 
+  // A release by name finds exactly one live entry
+  a_free_by_name :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    free_valid && free_by_name |-> $onehot(free_mask))
+  else $error("release by name matched entries %b", free_mask);
+
   // RE buffer fill level
   a_count_max :
   assert property (@(posedge clk) disable iff (!rst_n) count <= REBUF_COUNT_W'(REBUF_RES))
@@ -110,6 +119,9 @@ bind tdm_ingest tdm_ingest_buffers_checker u_buffers_checker (
     .allocated(u_chbuf.allocated),
     .zombie(u_chbuf.zombie),
     .pick_entry(u_chbuf.pick_entry),
+    .free_valid(chan_free_i.valid),
+    .free_by_name(u_chbuf.free.by_name),
+    .free_mask(u_chbuf.free_mask),
     .count(u_rebuf.count),
     .write_take(u_rebuf.write_take),
     .re_write_valid(u_rebuf.write_valid),

@@ -38,6 +38,9 @@ module tdm_ingest_chbuf
   logic [CHBUF_PRBS-1:0] allocated;
   logic [CHBUF_PRBS-1:0] zombie;
   logic [SEQ_W-1:0] entry_seq[CHBUF_PRBS];
+  logic [PRB_W-1:0] entry_prb[CHBUF_PRBS];
+  tdm_chan_free_t free;
+  logic [CHBUF_PRBS-1:0] free_mask;
   logic [CH_ENTRY_W-1:0] open_entry;
   logic [1:0] abort_wait;
 
@@ -187,9 +190,11 @@ module tdm_ingest_chbuf
           end
         end
 
-        if (chan_free_i.valid && allocated[chan_free_i.data]) begin
-          allocated[chan_free_i.data] <= 1'b0;
-          zombie[chan_free_i.data] <= 1'b0;
+        for (int unsigned entry = 0; entry < CHBUF_PRBS; entry++) begin
+          if (chan_free_i.valid && free_mask[entry]) begin
+            allocated[entry] <= 1'b0;
+            zombie[entry] <= 1'b0;
+          end
         end
 
         if (allocate) begin
@@ -210,6 +215,22 @@ module tdm_ingest_chbuf
   always_ff @(posedge clk) begin
     if (allocate) begin
       entry_seq[pick_entry] <= cmd_job.seq;
+      entry_prb[pick_entry] <= record.prb;
+    end
+  end
+
+  // Entries to release. A release by name comes from a PRB whose state header could not be
+  // read, and matches only a live entry, because an entry of an ended job may share its name.
+  assign free = chan_free_i.data;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < CHBUF_PRBS; entry++) begin
+      if (free.by_name) begin
+        free_mask[entry] = allocated[entry] && !zombie[entry] && (entry_seq[entry] == free.seq)
+                        && (entry_prb[entry] == free.prb);
+      end else begin
+        free_mask[entry] = allocated[entry] && (free.entry == CH_ENTRY_W'(entry));
+      end
     end
   end
 

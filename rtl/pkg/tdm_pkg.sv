@@ -215,6 +215,14 @@ package tdm_pkg;
     tdm_prb_flags_t flags;
   } tdm_prb_info_t;
 
+  // Channel entry release, search to ingest. A release by name leaves entry at zero.
+  typedef struct packed {
+    logic by_name;
+    logic [SEQ_W-1:0] seq;
+    logic [PRB_W-1:0] prb;
+    logic [CH_ENTRY_W-1:0] entry;
+  } tdm_chan_free_t;
+
   // RE record, ingest to search
   typedef struct packed {
     tdm_job_t job;

@@ -468,7 +468,12 @@ module tdm_search_loader
   assign state_rd.pop = !abort && (((state == RELEASE) && chan_free_o.ready) || (state == DROP));
   assign state_rd.invalidate = !abort && (state == INVALIDATE);
   assign chan_free_o.valid = !abort && (state == RELEASE);
-  assign chan_free_o.data = header.info.chan_entry;
+
+  // Release the channel entry by its number
+  always_comb begin
+    chan_free_o.data = '0;
+    chan_free_o.data.entry = header.info.chan_entry;
+  end
 
   // Recompute request for the PRB that failed its parity check
   always_comb begin

@@ -53,7 +53,7 @@ module tdm_top
   tdm_stream_if #(.T(tdm_record_t)) record_link ();
   tdm_stream_if #(.T(tdm_prb_info_t)) prb_link ();
   tdm_stream_if #(.T(tdm_prb_info_t)) recompute_link ();
-  tdm_stream_if #(.T(logic [CH_ENTRY_W-1:0])) chan_free_link ();
+  tdm_stream_if #(.T(tdm_chan_free_t)) chan_free_link ();
   tdm_stream_if #(.T(tdm_re_t)) re_link ();
   tdm_stream_if #(.T(tdm_qr_state_t)) qr_link ();
   tdm_stream_if #(.T(tdm_tok_t)) list_link ();

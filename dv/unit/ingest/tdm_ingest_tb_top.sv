@@ -34,9 +34,9 @@ module tdm_ingest_tb_top
     output logic [AXIS_IN_DATA_W-1:0] chan_rdata,
     output logic                      chan_perr,
 
-    input  logic                  free_valid,
-    output logic                  free_ready,
-    input  logic [CH_ENTRY_W-1:0] free_data,
+    input  logic                                free_valid,
+    output logic                                free_ready,
+    input  logic [$bits(tdm_chan_free_t)-1:0] free_data,
 
     output logic                       re_valid,
     input  logic                       re_ready,
@@ -55,7 +55,7 @@ module tdm_ingest_tb_top
 
   tdm_stream_if #(.T(tdm_job_t)) job_link ();
   tdm_stream_if #(.T(tdm_prb_info_t)) prb_link ();
-  tdm_stream_if #(.T(logic [CH_ENTRY_W-1:0])) free_link ();
+  tdm_stream_if #(.T(tdm_chan_free_t)) free_link ();
   tdm_stream_if #(.T(tdm_re_t)) re_link ();
   tdm_chan_rd_if chan_link ();
   tdm_ctl_if ctl_link ();
@@ -78,7 +78,7 @@ module tdm_ingest_tb_top
   assign chan_perr = chan_link.perr;
 
   assign free_link.valid = free_valid;
-  assign free_link.data = free_data;
+  assign free_link.data = tdm_chan_free_t'(free_data);
   assign free_ready = free_link.ready;
 
   assign re_valid = re_link.valid;

@@ -64,6 +64,7 @@ class Env:
         self.re_ready_rate = 0.7
         self.read_gap_rate = 0.2
         self.free_delay = (0, 20)
+        self.free_by_name = False
         self.record_delay = 0
         self.seq_counter = 0
         self.cycle = 0
@@ -239,7 +240,7 @@ class Env:
             if record["seq"] in self.ended:
                 pass
             elif record["erased"]:
-                self.free_later(record["chan_entry"], record["seq"])
+                self.free_later(record["chan_entry"], record["seq"], record["prb"])
             else:
                 self.records_to_read.append(record)
         if "gnt" in transfers:
@@ -254,7 +255,7 @@ class Env:
                 record = self.reader["record"]
                 self.read_words.append((record["seq"], record["prb"], self.reader["data"]))
                 if record["seq"] not in self.ended:
-                    self.free_later(record["chan_entry"], record["seq"])
+                    self.free_later(record["chan_entry"], record["seq"], record["prb"])
                 self.reader = None
         if "free" in transfers:
             self.free_queue.pop(0)
@@ -268,8 +269,11 @@ class Env:
             if len(self.tokens) % 1000 == 0:
                 self.log.info("%d RE tokens out", len(self.tokens))
 
-    def free_later(self, entry, seq):
+    def free_later(self, entry, seq, prb):
         low, high = self.free_delay
+        if self.free_by_name:
+            # Release by name, as tdm_chan_free_t packs it, with the entry field zero
+            entry = (1 << 16) | (seq << 12) | (prb << 3)
         self.free_queue.append((self.cycle + self.rng.randint(low, high), entry, seq))
         self.free_queue.sort(key=lambda item: item[0])
 
@@ -575,6 +579,30 @@ async def test_read_wait_skipped_prbs(dut):
     dut._log.info("%d read requests met a write, longest wait %d cycles", env.collisions, env.longest_wait)
     assert env.collisions > 0, "no read met a write on its bank"
     assert env.longest_wait <= CH_BEATS, f"a read waited {env.longest_wait} cycles"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_free_by_name(dut):
+    """Every channel entry released by its job and PRB instead of its index, with missing PRBs
+    filled erased, two jobs in flight and random release delays. The unit must go idle, so every
+    entry came back."""
+    env = await make_env(dut, 45)
+    env.free_by_name = True
+    env.free_delay = (0, 60)
+    env.ch_src.set_pause_generator(pause_pattern(random.Random(46), 0.2))
+    rng = random.Random(47)
+    first = env.new_job(0x72, 0, 21)
+    second = env.new_job(0x73, 30, 6)
+    jobs = [first, second]
+    kept = [prb for prb in range(0, 21) if prb % 3 != 1]
+    ch_beats = [beat for prb in kept for beat in prb_beats(rng, first, prb, CH_BEATS, prb == 0)]
+    re_beats = [beat for prb in kept for beat in prb_beats(rng, first, prb, PRB_BEATS_RE, prb == 0)]
+    ch_beats += job_beats(rng, second, CH_BEATS)
+    re_beats += job_beats(rng, second, PRB_BEATS_RE)
+    ch_result, re_result = await run_clean_jobs(env, jobs, ch_beats, re_beats)
+    compare_records(env, ch_result)
+    compare_tokens(env, re_result)
+    dut._log.info("%d PRB records, every channel entry released by name", len(env.records))
 
 
 def tokens_of(env, seq, start=0):

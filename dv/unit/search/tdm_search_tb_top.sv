@@ -21,7 +21,7 @@ module tdm_search_tb_top
   output logic                         state_invalidate,
   output logic                         chan_free_valid,
   input  logic                         chan_free_ready,
-  output logic [CH_ENTRY_W-1:0]        chan_free_data,
+  output logic [$bits(tdm_chan_free_t)-1:0] chan_free_data,
   output logic                         recompute_valid,
   input  logic                         recompute_ready,
   output logic [$bits(tdm_prb_info_t)-1:0] recompute_data,
@@ -50,7 +50,7 @@ module tdm_search_tb_top
 );
 
   tdm_stream_if #(.T(tdm_re_t)) re_link ();
-  tdm_stream_if #(.T(logic [CH_ENTRY_W-1:0])) chan_free_link ();
+  tdm_stream_if #(.T(tdm_chan_free_t)) chan_free_link ();
   tdm_stream_if #(.T(tdm_prb_info_t)) recompute_link ();
   tdm_stream_if #(.T(tdm_tok_t)) list_link ();
   tdm_stream_if #(.T(tdm_y0_t)) y0_link ();
