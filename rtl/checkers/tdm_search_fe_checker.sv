@@ -22,6 +22,8 @@ module tdm_search_fe_checker
   input logic [SEQ_W+PRB_W-1:0]      context_tag,
   input logic [SEQ_W+PRB_W-1:0]      token_tag,
   input logic                        issue_free,
+  input logic                        name_valid,
+  input logic                        loader_naming,
   input logic                        tight,
   input logic                        tight_new
 );
@@ -72,6 +74,10 @@ module tdm_search_fe_checker
               token_tag[PRB_W+:SEQ_W], token_tag[PRB_W-1:0], context_tag[PRB_W+:SEQ_W],
               context_tag[PRB_W-1:0]);
 
+  a_name_wanted : assert property (@(posedge clk) disable iff (!rst_n)
+    name_valid |-> loader_naming)
+  else $error("context named while the loader did not wait for a name");
+
   a_marker_no_state : assert property (@(posedge clk) disable iff (!rst_n)
     take_token && marker |-> no_state)
   else $error("marker record without no_state");
@@ -119,6 +125,8 @@ bind tdm_search_fe tdm_search_fe_checker u_fe_checker (
   .context_tag({head_context.seq, head_context.prb}),
   .token_tag({re.job.seq, re.prb}),
   .issue_free(issue_free),
+  .name_valid(name_valid),
+  .loader_naming(u_loader.naming),
   .tight(tight),
   .tight_new(tight_new)
 );

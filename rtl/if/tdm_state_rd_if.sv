@@ -10,8 +10,6 @@ interface tdm_state_rd_if;
   logic [SWORD_W-1:0] rdata;
   logic perr;
   logic repaired;
-  logic [TAG_W-1:0] rtag;
-  logic [PRB_W-1:0] rprb;
   logic pop;
   logic invalidate;
 
@@ -23,8 +21,6 @@ interface tdm_state_rd_if;
     input rdata,
     input perr,
     input repaired,
-    input rtag,
-    input rprb,
     output pop,
     output invalidate
   );
@@ -37,8 +33,6 @@ interface tdm_state_rd_if;
     output rdata,
     output perr,
     output repaired,
-    output rtag,
-    output rprb,
     input pop,
     input invalidate
   );

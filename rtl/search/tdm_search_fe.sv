@@ -45,6 +45,7 @@ module tdm_search_fe
     logic alloc;
     logic fe_loaded;
     logic erased;
+    logic unnamed;
     logic [SEQ_W-1:0] seq;
     logic [PRB_W-1:0] prb;
     tdm_prb_flags_t prb_flags;
@@ -69,6 +70,8 @@ module tdm_search_fe
   logic alloc;
   logic alloc_bank;
   tdm_state_hdr_t alloc_hdr;
+  logic alloc_unnamed;
+  logic name_valid;
   logic fe_set;
   logic fe_set_erase;
   logic recomputed;
@@ -139,6 +142,11 @@ module tdm_search_fe
     .alloc         (alloc),
     .alloc_bank    (alloc_bank),
     .alloc_hdr     (alloc_hdr),
+    .alloc_unnamed (alloc_unnamed),
+    .name_valid    (name_valid),
+    .name_seq      (re.job.seq),
+    .name_tag      (re.job.tag),
+    .name_prb      (re.prb),
     .fe_set        (fe_set),
     .fe_set_erase  (fe_set_erase),
     .recomputed    (recomputed),
@@ -181,11 +189,14 @@ module tdm_search_fe
 
   // A token with state waits for its context, and one without passes erased
   assign dead = re.no_state || ended[re.job.seq];
-  assign match = head_context.alloc && (head_context.seq == re.job.seq)
+  assign match = head_context.alloc && !head_context.unnamed && (head_context.seq == re.job.seq)
               && (head_context.prb == re.prb);
   assign erased = re.erased || re.marker || dead || head_context.erased;
   assign releases = !dead && re.last_of_prb;
   assign token_ok = re_i.valid && (dead || (match && head_context.fe_loaded));
+
+  // Name a context whose state header could not be read after the first live RE that meets it
+  assign name_valid = head_context.alloc && head_context.unnamed && re_i.valid && !dead;
 
   assign issue_free = !issue_valid || issue_last;
   assign take_token = advance && issue_free && token_ok;
@@ -233,10 +244,17 @@ module tdm_search_fe
       if (alloc) begin
         contexts[alloc_bank].alloc <= 1'b1;
         contexts[alloc_bank].fe_loaded <= 1'b0;
-        contexts[alloc_bank].erased <= alloc_hdr.info.flags.erased;
+        contexts[alloc_bank].erased <= alloc_hdr.info.flags.erased || alloc_unnamed;
+        contexts[alloc_bank].unnamed <= alloc_unnamed;
         contexts[alloc_bank].seq <= alloc_hdr.info.job.seq;
         contexts[alloc_bank].prb <= alloc_hdr.info.prb;
-        contexts[alloc_bank].prb_flags <= alloc_hdr.info.flags;
+        contexts[alloc_bank].prb_flags <= alloc_unnamed ? '{erased: 1'b1, default: 1'b0}
+                                                        : alloc_hdr.info.flags;
+      end
+      if (name_valid) begin
+        contexts[head_pointer].unnamed <= 1'b0;
+        contexts[head_pointer].seq <= re.job.seq;
+        contexts[head_pointer].prb <= re.prb;
       end
       if (fe_set) begin
         contexts[current_bank].fe_loaded <= 1'b1;

@@ -7,7 +7,8 @@ module tdm_search_loader
   localparam int unsigned CONSUMERS = LEVELS + 2,
   localparam int unsigned CONSUMER_W = $clog2(CONSUMERS + 1),
   localparam int unsigned HDR_USED = ($bits(tdm_state_hdr_t) + SWORD_W - 1) / SWORD_W,
-  localparam int unsigned RECOMPUTE_CAPPED_BIT = $bits(tdm_state_hdr_t)
+  localparam int unsigned RECOMPUTE_CAPPED_BIT = $bits(tdm_state_hdr_t),
+  localparam int unsigned SEQ_WORD = ($bits(tdm_state_hdr_t) - SEQ_W) / SWORD_W
 ) (
   input  logic                         clk,
   input  logic                         rst_n,
@@ -20,6 +21,11 @@ module tdm_search_loader
   output logic                         alloc,
   output logic                         alloc_bank,
   output tdm_state_hdr_t               alloc_hdr,
+  output logic                         alloc_unnamed,
+  input  logic                         name_valid,
+  input  logic [SEQ_W-1:0]             name_seq,
+  input  logic [TAG_W-1:0]             name_tag,
+  input  logic [PRB_W-1:0]             name_prb,
   output logic                         fe_set,
   output logic                         fe_set_erase,
   output logic                         recomputed,
@@ -64,6 +70,7 @@ module tdm_search_loader
     HEADER_WAIT,
     DECIDE,
     ALLOCATE,
+    NAME_WAIT,
     BANK_WAIT,
     WORDS,
     SET_WAIT,
@@ -100,6 +107,15 @@ module tdm_search_loader
   logic erase_mode;
   logic error;
   logic untrusted;
+  logic seq_lost;
+  logic by_order;
+  logic [SEQ_W-1:0] entry_seq;
+  logic [TAG_W-1:0] entry_tag;
+  logic [PRB_W-1:0] entry_prb;
+  logic [CH_ENTRY_W-1:0] entry_chan;
+  logic decide_hit;
+  logic word_hit;
+  logic naming;
   logic live_ended;
   logic abandon;
   logic discard;
@@ -128,7 +144,7 @@ module tdm_search_loader
   assign header = header_flat[$bits(tdm_state_hdr_t)-1:0];
   assign header_recompute_capped = header_flat[RECOMPUTE_CAPPED_BIT];
   assign unused_header = ^header_flat[HDR_USED*SWORD_W-1:RECOMPUTE_CAPPED_BIT+1];
-  assign live_ended = ended[header.info.job.seq];
+  assign live_ended = ended[header.info.job.seq] && !seq_lost;
 
   // Words of each consumer
   always_comb begin
@@ -244,7 +260,7 @@ module tdm_search_loader
     load_data = state_rd.rdata;
     load_set_valid = set_now && (consumer != CONSUMER_W'(FE)) && (consumer != CONSUMER_W'(LLR));
     load_set_erase = erase_mode;
-    load_tag = {header.info.job.seq, header.info.prb};
+    load_tag = {entry_seq, entry_prb};
   end
 
   assign llr_load.wr_valid = deliver && (retired.consumer == CONSUMER_W'(LLR));
@@ -254,7 +270,7 @@ module tdm_search_loader
   assign llr_load.set_valid = set_now && (consumer == CONSUMER_W'(LLR));
   assign llr_load.set_erase = erase_mode;
   assign llr_load.set_recomputed = recomputed;
-  assign llr_load.set_tag = {header.info.job.seq, header.info.prb};
+  assign llr_load.set_tag = {entry_seq, entry_prb};
 
   assign fe_set = set_now && (consumer == CONSUMER_W'(FE));
   assign fe_set_erase = erase_mode;
@@ -274,6 +290,8 @@ module tdm_search_loader
       erase_mode <= 1'b0;
       error <= 1'b0;
       untrusted <= 1'b0;
+      seq_lost <= 1'b0;
+      by_order <= 1'b0;
       abandon <= 1'b0;
       first_recompute_capped <= 1'b0;
     end else if (abort) begin
@@ -290,12 +308,17 @@ module tdm_search_loader
       erase_mode <= 1'b0;
       error <= 1'b0;
       untrusted <= 1'b0;
+      seq_lost <= 1'b0;
+      by_order <= 1'b0;
     end else begin
       if (retire && state_rd.perr && !discard) begin
         error <= 1'b1;
       end
       if (retire && retired.header && state_rd.perr && !state_rd.repaired && !discard) begin
         untrusted <= 1'b1;
+        if (retired.addr == SADDR_W'(SA_HDR + SEQ_WORD)) begin
+          seq_lost <= 1'b1;
+        end
       end
 
       case (state)
@@ -304,6 +327,7 @@ module tdm_search_loader
             state <= HEADER_READ;
             header_count <= '0;
             untrusted <= 1'b0;
+            seq_lost <= 1'b0;
           end
         end
 
@@ -330,7 +354,8 @@ module tdm_search_loader
             state <= DROP;
           end else if (error) begin
             // A second hit, or a header that neither the RAM nor the copy holds intact, erases
-            // the PRB. A recompute request built from that header could name another PRB.
+            // the PRB. A recompute request built from that header could name another PRB, so an
+            // untrusted header gets no request, and its PRB is named by the front end instead.
             error <= 1'b0;
             erase_mode <= 1'b1;
             state <= allocated ? BANK_WAIT : ALLOCATE;
@@ -358,6 +383,22 @@ module tdm_search_loader
             consumer <= CONSUMER_W'(FE);
             segment <= '0;
             word <= '0;
+            by_order <= untrusted;
+            entry_seq <= header.info.job.seq;
+            entry_tag <= header.info.job.tag;
+            entry_prb <= header.info.prb;
+            entry_chan <= header.info.chan_entry;
+            state <= untrusted ? NAME_WAIT : BANK_WAIT;
+          end
+        end
+
+        // Take the name of the first live RE that meets this context at the head of the front
+        // end, because entries and live PRBs come in the same order
+        NAME_WAIT: begin
+          if (name_valid) begin
+            entry_seq <= name_seq;
+            entry_tag <= name_tag;
+            entry_prb <= name_prb;
             state <= BANK_WAIT;
           end
         end
@@ -434,6 +475,7 @@ module tdm_search_loader
             state <= HEADER_READ;
             header_count <= '0;
             untrusted <= 1'b0;
+            seq_lost <= 1'b0;
           end
         end
 
@@ -443,6 +485,7 @@ module tdm_search_loader
             allocated <= 1'b0;
             hits <= 1'b0;
             erase_mode <= 1'b0;
+            by_order <= 1'b0;
             consumer <= '0;
           end
         end
@@ -469,10 +512,16 @@ module tdm_search_loader
   assign state_rd.invalidate = !abort && (state == INVALIDATE);
   assign chan_free_o.valid = !abort && (state == RELEASE);
 
-  // Release the channel entry by its number
+  // Release the channel entry by its number, or by the PRB's name when the header was not read
   always_comb begin
     chan_free_o.data = '0;
-    chan_free_o.data.entry = header.info.chan_entry;
+    if (by_order) begin
+      chan_free_o.data.by_name = 1'b1;
+      chan_free_o.data.seq = entry_seq;
+      chan_free_o.data.prb = entry_prb;
+    end else begin
+      chan_free_o.data.entry = entry_chan;
+    end
   end
 
   // Recompute request for the PRB that failed its parity check
@@ -488,15 +537,35 @@ module tdm_search_loader
   assign alloc = !abort && (state == ALLOCATE) && slot_free;
   assign alloc_bank = next_bank;
   assign alloc_hdr = header;
+  assign alloc_unnamed = untrusted;
   assign recomputed = hits && allocated;
   assign current_bank = bank;
   assign active = (state != IDLE) && (state != HEADER_READ) && (state != HEADER_WAIT);
   assign header_pending = (state == HEADER_READ) || (state == HEADER_WAIT)
                        || ((state == IDLE) && state_rd.avail);
 
-  // Parity event. Take the PRB that the buffer names with the word, because the header
-  // register may still hold the previous entry when a header word fails.
-  assign parity_hit = retire && state_rd.perr && !error && !discard;
-  assign parity_info = {state_rd.rtag, state_rd.rprb};
+  // Parity event, one for each pass over the entry. A hit on a header word is reported once the
+  // whole header is in, and an untrusted one once the front end has named its PRB. A hit on a
+  // later word is reported at once, and the entry is named by then.
+  assign naming = (state == NAME_WAIT);
+  assign word_hit = retire && !retired.header && state_rd.perr && !error && !discard;
+  assign decide_hit = (state == DECIDE) && error && !abort
+                   && !(untrusted && !allocated && !live_ended);
+
+  always_comb begin
+    parity_hit = 1'b0;
+    parity_info = {entry_tag, entry_prb};
+    if (word_hit) begin
+      parity_hit = 1'b1;
+    end else if (decide_hit) begin
+      parity_hit = 1'b1;
+      if (!allocated) begin
+        parity_info = {header.info.job.tag, header.info.prb};
+      end
+    end else if (naming && name_valid && !abort) begin
+      parity_hit = 1'b1;
+      parity_info = {name_tag, name_prb};
+    end
+  end
 
 endmodule

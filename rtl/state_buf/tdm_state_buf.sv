@@ -20,25 +20,12 @@ module tdm_state_buf
   localparam int unsigned HDR_USED = ($bits(tdm_state_hdr_t) + SWORD_W - 1) / SWORD_W;
   localparam int unsigned HDR_INDEX_W = $clog2(HDR_USED);
 
-  // Header bits that name the PRB (job sequence number and tag, PRB number and channel entry)
-  localparam int unsigned INFO_LSB = $bits(tdm_gain_t) + MAX_LAYERS * PERM_W;
-  localparam int unsigned CHAN_LSB = INFO_LSB + $bits(tdm_prb_flags_t) + 3;
-  localparam int unsigned PRB_LSB = CHAN_LSB + CH_ENTRY_W;
-  localparam int unsigned SEQ_LSB = INFO_LSB + $bits(tdm_prb_info_t) - SEQ_W;
-  localparam int unsigned TAG_LSB = SEQ_LSB - TAG_W;
-  localparam int unsigned TAG_WORD = TAG_LSB / SWORD_W;
-  localparam int unsigned TAG_OFFSET = TAG_LSB % SWORD_W;
-  localparam int unsigned PRB_WORD = PRB_LSB / SWORD_W;
-  localparam int unsigned PRB_OFFSET = PRB_LSB % SWORD_W;
-  localparam logic [HDR_USED*SWORD_W-1:0] IDENTITY_MASK =
-      ((HDR_USED*SWORD_W)'((1 << (CH_ENTRY_W + PRB_W)) - 1) << CHAN_LSB)
-    | ((HDR_USED*SWORD_W)'((1 << (SEQ_W + TAG_W)) - 1) << TAG_LSB);
-
   logic [ENTRY_W-1:0] head;
   logic [ENTRY_W-1:0] tail;
   logic [COUNT_W-1:0] count;
   logic [STATE_ENTRIES-1:0] complete;
   logic writing;
+  logic orphan;
   logic flip_pending;
   logic flip;
   logic space;
@@ -67,22 +54,7 @@ module tdm_state_buf
   logic [RAM_WIDTH-1:0] copy_word;
   logic ram_error;
   logic copy_good;
-
-  logic [HDR_USED-1:0][SWORD_W-1:0] identity_mask;
-  logic [STATE_ENTRIES-1:0][HDR_USED-1:0][RAM_WIDTH-1:0] identity_copy;
-  logic [SWORD_W-1:0] write_identity;
-  logic [RAM_WIDTH-1:0] identity_select;
-  logic [RAM_WIDTH-1:0] identity_word;
-  logic [SWORD_W-1:0] read_mask;
-  logic [SWORD_W-1:0] mask_select;
-  logic identity_good;
-
-  logic [TAG_W-1:0] head_tag;
-  logic [PRB_W-1:0] head_prb;
-  logic [TAG_W-1:0] pending_tag;
-  logic [PRB_W-1:0] pending_prb;
-  logic [TAG_W-1:0] read_tag;
-  logic [PRB_W-1:0] read_prb;
+  logic copy_differs;
 
   // The reader owns the port in any cycle it reads, because its latency is fixed
   assign space = (count != COUNT_W'(STATE_ENTRIES));
@@ -91,8 +63,8 @@ module tdm_state_buf
   assign write_fire = state_wr.valid && state_wr.ready;
   assign commit_fire = state_wr.commit && state_wr.ready;
   assign drop_fire = state_wr.drop;
-  assign commit_new = commit_fire && !state_wr.redo;
-  assign commit_redo = commit_fire && state_wr.redo && (count != '0);
+  assign commit_new = commit_fire && !state_wr.redo && !orphan;
+  assign commit_redo = commit_fire && state_wr.redo && (count != '0) && !orphan;
   assign tail = head + ENTRY_W'(count);
   assign write_entry = state_wr.redo ? head : tail;
 
@@ -124,6 +96,19 @@ module tdm_state_buf
       end else if (write_fire) begin
         writing <= 1'b1;
       end
+    end
+  end
+
+  // Refuse the commit of an entry whose writes began before an abort. Its job has ended, and
+  // no entry of an ended job may reach the reader, because a header that cannot be read is
+  // named from the order of the live PRBs.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      orphan <= 1'b0;
+    end else if (ctl.abort) begin
+      orphan <= (writing || write_fire) && !commit_fire && !drop_fire;
+    end else if (commit_fire || drop_fire) begin
+      orphan <= 1'b0;
     end
   end
 
@@ -169,26 +154,6 @@ module tdm_state_buf
     end
   end
 
-  // Keep a second copy of the identity bits only. When a header word fails in the RAM and in
-  // the full copy, its identity bits are taken from here, so that the erased PRB still names
-  // the PRB whose tokens wait for it.
-  assign identity_mask = IDENTITY_MASK;
-  always_comb begin
-    write_identity = '0;
-    for (int unsigned index = 0; index < HDR_USED; index++) begin
-      write_identity = write_identity
-                     | ({SWORD_W{state_wr.addr == SADDR_W'(SA_HDR + index)}} & identity_mask[index]);
-    end
-    write_identity = write_identity & state_wr.data;
-  end
-
-  always_ff @(posedge clk) begin
-    if (write_header) begin
-      identity_copy[write_entry][HDR_INDEX_W'(state_wr.addr - SADDR_W'(SA_HDR))] <=
-        {^write_identity, write_identity};
-    end
-  end
-
   // Check parity of the word read
   assign read_header = state_rd.rd_en && (state_rd.rd_addr < SADDR_W'(SA_HDR + HDR_USED));
 
@@ -213,63 +178,28 @@ module tdm_state_buf
     end
   end
 
-  always_comb begin
-    identity_select = '0;
-    mask_select = '0;
-    for (int unsigned index = 0; index < HDR_USED; index++) begin
-      identity_select = identity_select
-                      | ({RAM_WIDTH{state_rd.rd_addr == SADDR_W'(SA_HDR + index)}}
-                         & identity_copy[head][index]);
-      mask_select = mask_select
-                  | ({SWORD_W{state_rd.rd_addr == SADDR_W'(SA_HDR + index)}} & identity_mask[index]);
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (read_header) begin
       copy_word <= copy_select;
-      identity_word <= identity_select;
-      read_mask <= mask_select;
     end
   end
 
-  // Replace a failing header word by its copy when the copy passes its own check
+  // Replace a failing header word by its copy when the copy passes its own check. A header
+  // word that passes in the RAM and in the copy but differs holds an even number of flips in
+  // one of them, so it is reported as an error that the copy cannot repair.
   assign ram_error = ^ram_rdata;
   assign copy_good = !(^copy_word);
-  assign identity_good = !(^identity_word);
+  assign copy_differs = ram_rdata[SWORD_W-1:0] != copy_word[SWORD_W-1:0];
 
   always_ff @(posedge clk) begin
     if (read_pending) begin
-      read_error <= ram_error;
+      read_error <= ram_error || (header_pending && copy_good && copy_differs);
       read_repaired <= ram_error && header_pending && copy_good;
       if (ram_error && header_pending && copy_good) begin
         read_data <= copy_word[SWORD_W-1:0];
-      end else if (ram_error && header_pending && identity_good) begin
-        read_data <= (ram_rdata[SWORD_W-1:0] & ~read_mask) | identity_word[SWORD_W-1:0];
       end else begin
         read_data <= ram_rdata[SWORD_W-1:0];
       end
-    end
-  end
-
-  // Name the entry of each word read from the flop copies, which an error read from the RAM
-  // cannot have changed. The identity copy stands in for a full copy word that fails its own
-  // check. The names travel with the read, because a read may be issued as its entry is popped.
-  assign head_tag = (^header_copy[head][TAG_WORD])
-                  ? identity_copy[head][TAG_WORD][TAG_OFFSET +: TAG_W]
-                  : header_copy[head][TAG_WORD][TAG_OFFSET +: TAG_W];
-  assign head_prb = (^header_copy[head][PRB_WORD])
-                  ? identity_copy[head][PRB_WORD][PRB_OFFSET +: PRB_W]
-                  : header_copy[head][PRB_WORD][PRB_OFFSET +: PRB_W];
-
-  always_ff @(posedge clk) begin
-    if (state_rd.rd_en) begin
-      pending_tag <= head_tag;
-      pending_prb <= head_prb;
-    end
-    if (read_pending) begin
-      read_tag <= pending_tag;
-      read_prb <= pending_prb;
     end
   end
 
@@ -278,8 +208,6 @@ module tdm_state_buf
   assign state_rd.rdata = read_data;
   assign state_rd.perr = read_valid && read_error;
   assign state_rd.repaired = read_valid && read_repaired;
-  assign state_rd.rtag = read_tag;
-  assign state_rd.rprb = read_prb;
 
   // Control sideband
   assign ctl.event_hit = '0;

@@ -15,8 +15,6 @@ module tdm_search_fe_tb_top
   input  logic [SWORD_W-1:0]               state_rdata,
   input  logic                             state_perr,
   input  logic                             state_repaired,
-  input  logic [TAG_W-1:0]                 state_rtag,
-  input  logic [PRB_W-1:0]                 state_rprb,
   output logic                             state_pop,
   output logic                             state_invalidate,
   output logic                             chan_free_valid,
@@ -75,8 +73,6 @@ module tdm_search_fe_tb_top
   assign state_rd.rdata = state_rdata;
   assign state_rd.perr = state_perr;
   assign state_rd.repaired = state_repaired;
-  assign state_rd.rtag = state_rtag;
-  assign state_rd.rprb = state_rprb;
   assign state_pop = state_rd.pop;
   assign state_invalidate = state_rd.invalidate;
   assign chan_free_valid = chan_free_link.valid;

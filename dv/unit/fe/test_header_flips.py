@@ -21,7 +21,8 @@ class BufferBench(Bench):
 
     A recompute rewrites the head entry with the same words. Each entry may carry one flip,
     (word, bit, copy_too), applied in the RAM once the entry is committed, and in the header
-    copy as well when copy_too is set.
+    copy as well when copy_too is set. An entry may instead carry a list of corruptions,
+    (word, ram_mask, copy_mask), each mask XORed into the 37 stored bits of the word.
     """
 
     def __init__(self, dut, seed, **options):
@@ -83,6 +84,16 @@ class BufferBench(Bench):
                     copy = dut.u_buf.header_copy
                     copy.value = int(copy.value) ^ (1 << ((slot * HDR_WORDS + word) * WORD_BITS + bit))
                 self.flipped.append(entry.flip)
+            if getattr(entry, "corrupt", None) is not None and not redo:
+                # The copy is one vector, so all its flips go in one deposit
+                copy_flips = 0
+                for word, ram_mask, copy_mask in entry.corrupt:
+                    cell = dut.u_buf.u_ram.g_model.storage[(slot << SADDR_BITS) + word]
+                    cell.value = int(cell.value) ^ ram_mask
+                    copy_flips |= copy_mask << ((slot * HDR_WORDS + word) * WORD_BITS)
+                copy = dut.u_buf.header_copy
+                copy.value = int(copy.value) ^ copy_flips
+                self.flipped.append(entry.corrupt)
 
         # Start the redo of the head entry, or the next new entry while there is room
         if self.job is None and self.redo_wanted:
@@ -139,6 +150,8 @@ async def run_flips(dut, seed, flips, untrusted=()):
                 last_prb=number == len(items) - 1, hits=hits, second_hit=broken)
         entry = bench.entries[-1]
         entry.flip = None if flip is None else (flip[0], flip[1], broken)
+        if broken:
+            expect_untrusted(bench, job, number)
         if flip is not None:
             bench.expected_parity.append((job.tag, number))
         if flip is not None and not broken:
@@ -155,6 +168,21 @@ async def run_flips(dut, seed, flips, untrusted=()):
         assert got == want, f"recompute request {index}: {got} != {want}"
     dut._log.info("%d flips: %d recomputes named their PRB, %d PRBs erased, every other PRB exact",
                   len(flips), len(expected), len(untrusted))
+
+
+def name_free(seq, prb):
+    """Channel entry release by the PRB's name, as tdm_chan_free_t packs it."""
+    return (1 << 16) | (seq << 12) | (prb << 3)
+
+
+def expect_untrusted(bench, job, prb):
+    """A PRB whose header cannot be read leaves erased with only the erased PRB flag, and its
+    channel entry goes back by the PRB's name."""
+    chan_entry, seq = bench.expected_free[-1]
+    bench.expected_free[-1] = (name_free(seq, prb), seq)
+    for token in bench.expected_tokens:
+        if token["prb"] == prb and token["tag"] == job.tag:
+            token["prb_flags"] = {"erased": 1, "rank_def": 0, "capped": 0, "recomputed": 0}
 
 
 def word_flips(word):
@@ -268,3 +296,119 @@ async def test_header_untrusted_ended(dut):
     assert bench.flipped == [(2, 11, True)], f"flips applied: {bench.flipped}"
     assert not bench.recomputes, f"recompute requests: {bench.recomputes}"
     dut._log.info("entry of the ended job popped without a request, the next job exact")
+
+
+ALL_BITS = (1 << WORD_BITS) - 1
+
+# Bits that name the PRB: channel entry and PRB number in word 1, tag and sequence number in word 4
+IDENTITY_BITS = {1: range(24, 36), 4: range(3, 15)}
+
+
+def bit_mask(bits):
+    mask = 0
+    for bit in bits:
+        mask |= 1 << bit
+    return mask
+
+
+def word_patterns(rng, word):
+    """Corruptions of one header word and the outcome that the parity rule gives each: a word
+    that fails in the RAM alone is repaired, one that fails only in the copy reads clean, and
+    one that fails in both, or passes in both and differs, is untrusted."""
+    pool = list(IDENTITY_BITS.get(word, range(WORD_BITS)))
+
+    def pick(count):
+        return rng.sample(pool if count < len(pool) else range(WORD_BITS), count)
+
+    one, other = rng.sample(pool, 2)
+    return [
+        ("1 bit in the RAM and the copy", [(word, bit_mask([one]), bit_mask([one]))], "untrusted"),
+        ("1 bit in the RAM, another in the copy",
+         [(word, bit_mask([one]), bit_mask([other]))], "untrusted"),
+        ("2 bits in the RAM", [(word, bit_mask(pick(2)), 0)], "untrusted"),
+        ("2 bits in the copy", [(word, 0, bit_mask(pick(2)))], "untrusted"),
+        ("2 bits in the RAM, 2 others in the copy",
+         [(word, bit_mask(pool[:2]), bit_mask(pool[2:4]))], "untrusted"),
+        ("3 bits in the RAM and the copy",
+         [(word, bit_mask(pool[1:4]), bit_mask(pool[1:4]))], "untrusted"),
+        ("all bits in the RAM and the copy", [(word, ALL_BITS, ALL_BITS)], "untrusted"),
+        ("3 bits in the RAM", [(word, bit_mask(pick(3)), 0)], "repaired"),
+        ("all bits in the RAM", [(word, ALL_BITS, 0)], "repaired"),
+        ("1 bit in the copy", [(word, 0, bit_mask([one]))], "clean"),
+    ]
+
+
+def entry_patterns(rng):
+    """Every header word of one entry at once, in the RAM and in the copy."""
+    patterns = []
+    for count in (1, 2, 3, WORD_BITS):
+        ram = []
+        for word in range(HDR_WORDS):
+            bits = rng.sample(range(WORD_BITS), count)
+            copy_bits = bits
+            while not count % 2 and sorted(copy_bits) == sorted(bits):
+                copy_bits = rng.sample(range(WORD_BITS), count)
+            ram.append((word, bit_mask(bits), bit_mask(copy_bits)))
+        patterns.append((f"{count} bits in every header word, RAM and copy", ram, "untrusted"))
+    return patterns
+
+
+async def run_patterns(dut, seed, patterns):
+    """One PRB per pattern between clean PRBs. A repaired PRB is recomputed, an untrusted one
+    leaves erased and named by the order of its REs, and every other PRB matches the model."""
+    bench = BufferBench(dut, seed=seed, watermark=0xFFFF)
+    await bench.start()
+    rng = random.Random(seed)
+    job = Job(layers=2, mods=(1, 2), m=4, c=40, tag=seed & 0xFF, seq=seed % 16, prb_count=273)
+    requests = []
+    bench.expected_parity = []
+    items = [None] + list(patterns) + [None]
+    counts = {"untrusted": 0, "repaired": 0, "clean": 0}
+    for number, pattern in enumerate(items):
+        outcome = None if pattern is None else pattern[2]
+        hits = [{pattern[1][0][0]}] if outcome == "repaired" else ()
+        add_prb(bench, rng, job, number, 2, number % 2, number % 8, first_prb=number == 0,
+                last_prb=number == len(items) - 1, hits=hits, second_hit=outcome == "untrusted")
+        entry = bench.entries[-1]
+        entry.flip = None
+        entry.corrupt = None if pattern is None else pattern[1]
+        if outcome is not None:
+            counts[outcome] += 1
+            dut._log.info("PRB %d: %s, expected %s", number, pattern[0], outcome)
+        if outcome in ("untrusted", "repaired"):
+            bench.expected_parity.append((job.tag, number))
+        if outcome == "untrusted":
+            expect_untrusted(bench, job, number)
+        if outcome == "repaired":
+            request = info_of(entry.words)
+            request["recompute"] = 1
+            requests.append(request)
+    for token in bench.expected_tokens:
+        token["flags"]["tightened"] = 0
+    await bench.run(limit=40000)
+    assert len(bench.flipped) == len(patterns), f"{len(bench.flipped)} of {len(patterns)} applied"
+    assert bench.recomputes == requests, f"recompute requests {bench.recomputes} != {requests}"
+    dut._log.info("%d untrusted PRBs erased and named, %d repaired, %d read clean, the rest exact",
+                  counts["untrusted"], counts["repaired"], counts["clean"])
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_header_patterns_low(dut):
+    """1, 2, 3 and all bits of header words 0 to 2 in the RAM, the copy or both."""
+    rng = random.Random(60)
+    await run_patterns(dut, 60, [item for word in range(3) for item in word_patterns(rng, word)])
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_header_patterns_identity(dut):
+    """1, 2, 3 and all bits of header words 3 and 4, and of the identity fields of word 1, in
+    the RAM, the copy or both."""
+    rng = random.Random(61)
+    patterns = [item for word in (1, 3, 4) for item in word_patterns(rng, word)]
+    await run_patterns(dut, 61, patterns)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_header_patterns_entry(dut):
+    """Every header word of one entry with 1, 2, 3 and all bits flipped in the RAM and the copy."""
+    await run_patterns(dut, 62, entry_patterns(random.Random(62)))

@@ -76,7 +76,7 @@ class Bench:
         dut = self.dut
         Clock(dut.clk, 2, unit="ns").start()
         for name in ("re_valid", "re_data", "state_avail", "state_rvalid", "state_rdata",
-                     "state_perr", "state_repaired", "state_rtag", "state_rprb",
+                     "state_perr", "state_repaired",
                      "chan_free_ready", "recompute_ready",
                      "llr_bank_free", "stage_free", "tok_ready", "y0_ready", "ended", "abort"):
             getattr(dut, name).value = 0
@@ -281,7 +281,7 @@ class Bench:
         invalidate = int(dut.state_invalidate.value)
         self.read_word = None
         if returned is not None and head is None:
-            self.read_word = (0, 0, 0, 0, 0)
+            self.read_word = (0, 0, 0)
         elif returned is not None:
             hit = head.attempt < len(head.hits) and returned in head.hits[head.attempt]
             # One event per load attempt, for its first word read with an error
@@ -291,7 +291,7 @@ class Bench:
             word = head.words.get(returned, 0)
             # A header word read with an error comes back from the buffer's intact copy
             repaired = int(hit and returned < tw.SA_HDR + tw.HDR_WORDS_USED)
-            self.read_word = (word, int(hit), repaired, head.tag, head.prb)
+            self.read_word = (word, int(hit), repaired)
         if invalidate:
             head.complete = False
         if pop:
@@ -320,8 +320,6 @@ class Bench:
         dut.state_rdata.value = self.read_word[0] if self.read_word else 0
         dut.state_perr.value = self.read_word[1] if self.read_word else 0
         dut.state_repaired.value = self.read_word[2] if self.read_word else 0
-        dut.state_rtag.value = self.read_word[3] if self.read_word else 0
-        dut.state_rprb.value = self.read_word[4] if self.read_word else 0
 
     def check_load(self, consumer, words, erase, bank, tag, recomputed=None):
         queue = self.expected_loads.setdefault(consumer, [])

@@ -19,8 +19,6 @@ module tdm_state_buf_tb_top
   output logic [SWORD_W-1:0] rd_rdata,
   output logic               rd_perr,
   output logic               rd_repaired,
-  output logic [TAG_W-1:0]   rd_rtag,
-  output logic [PRB_W-1:0]   rd_rprb,
   input  logic               rd_pop,
   input  logic               rd_invalidate,
   input  logic               inject,
@@ -49,8 +47,6 @@ module tdm_state_buf_tb_top
   assign rd_rdata = state_rd.rdata;
   assign rd_perr = state_rd.perr;
   assign rd_repaired = state_rd.repaired;
-  assign rd_rtag = state_rd.rtag;
-  assign rd_rprb = state_rd.rprb;
   assign state_rd.pop = rd_pop;
   assign state_rd.invalidate = rd_invalidate;
 

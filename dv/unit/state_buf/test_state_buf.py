@@ -15,24 +15,6 @@ HDR_WORDS = 5
 WORD_BITS = 37
 SADDR_BITS = 9
 
-# Identity fields of the header as (word, lowest bit, width): channel entry and PRB in word 1,
-# job tag and sequence number in word 4
-CHAN_ENTRY_BITS = (1, 24, 3)
-PRB_BITS = (1, 27, 9)
-TAG_BITS = (4, 3, 8)
-SEQ_BITS = (4, 11, 4)
-
-
-def identity_mask(address):
-    return sum(((1 << width) - 1) << low
-               for word, low, width in (CHAN_ENTRY_BITS, PRB_BITS, TAG_BITS, SEQ_BITS)
-               if word == address)
-
-
-def field(words, place):
-    word, low, width = place
-    return (words[word] >> low) & ((1 << width) - 1)
-
 IDLE = {
     "wr_valid": 0, "wr_addr": 0, "wr_data": 0, "wr_commit": 0, "wr_redo": 0, "wr_drop": 0,
     "rd_en": 0, "rd_addr": 0, "rd_pop": 0, "rd_invalidate": 0, "inject": 0, "abort": 0,
@@ -318,21 +300,17 @@ async def read_word(dut, address):
     return result
 
 
-def flip_ram(dut, entry, address, bit):
+def flip_ram(dut, entry, address, bit, mask=None):
+    """Flip one bit, or every bit of mask, in one deposit, because a second deposit in the same
+    step would read the value from before the first."""
     cell = dut.u_dut.u_ram.g_model.storage[(entry << SADDR_BITS) + address]
-    cell.value = int(cell.value) ^ (1 << bit)
+    cell.value = int(cell.value) ^ (mask if mask is not None else 1 << bit)
 
 
-def check_head(dut, words, where):
-    """The tag and PRB named with the last word read are those written, whatever the RAM holds."""
-    tag, prb = int(dut.rd_rtag.value), int(dut.rd_rprb.value)
-    assert (tag, prb) == (field(words, TAG_BITS), field(words, PRB_BITS)), \
-        f"{where}: head tag {tag} PRB {prb}, written {field(words, TAG_BITS)} {field(words, PRB_BITS)}"
-
-
-def flip_copy(dut, entry, address, bit):
+def flip_copy(dut, entry, address, bit, mask=None):
     copy = dut.u_dut.header_copy
-    copy.value = int(copy.value) ^ (1 << ((entry * HDR_WORDS + address) * WORD_BITS + bit))
+    mask = mask if mask is not None else 1 << bit
+    copy.value = int(copy.value) ^ (mask << ((entry * HDR_WORDS + address) * WORD_BITS))
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
@@ -371,7 +349,6 @@ async def test_header_copy(dut):
             got = await read_word(dut, address)
             assert got == (words[address], 1, 1), \
                 f"header word {address} bit {bit}: read {got[0]:#x} perr {got[1]} repaired {got[2]}"
-            check_head(dut, words, f"header word {address} bit {bit} flipped")
             flip_ram(dut, head, address, bit)
             await RisingEdge(dut.clk)
             repaired += 1
@@ -386,20 +363,18 @@ async def test_header_copy(dut):
         flip_ram(dut, head, address, 5)
         await RisingEdge(dut.clk)
 
-    # A copy that fails its check: the RAM word passes alone, and a double error stays visible
-    # except in the identity bits, which come from the identity copy
+    # A copy that fails its check: the RAM word passes alone, and a double error is reported
+    # and not repaired
     for address in range(HDR_WORDS):
         bit = rng.randrange(WORD_BITS)
         flip_copy(dut, head, address, bit)
         await RisingEdge(dut.clk)
         got = await read_word(dut, address)
         assert got == (words[address], 0, 0), f"header word {address} with a bad copy: {got}"
-        check_head(dut, words, f"header word {address} with a bad copy")
         flip_ram(dut, head, address, 3)
         await RisingEdge(dut.clk)
         got = await read_word(dut, address)
-        damage = (1 << 3) & ~identity_mask(address)
-        assert got == (words[address] ^ damage, 1, 0), f"header word {address} with both bad: {got}"
+        assert got == (words[address] ^ (1 << 3), 1, 0), f"header word {address} with both bad: {got}"
         flip_ram(dut, head, address, 3)
         await RisingEdge(dut.clk)
         flip_copy(dut, head, address, bit)
@@ -407,7 +382,71 @@ async def test_header_copy(dut):
     dut._log.info("%d header flips repaired, copy failures reported for all %d header words",
                   repaired, HDR_WORDS)
 
+    # Two flips pass the parity check, so a header word that differs from its copy while both
+    # pass is reported and not repaired, wherever the two flips are
+    for address in range(HDR_WORDS):
+        bits = rng.sample(range(WORD_BITS), 2)
+        mask = sum(1 << bit for bit in bits)
+        flip_ram(dut, head, address, None, mask)
+        await RisingEdge(dut.clk)
+        got = await read_word(dut, address)
+        ram = words[address] ^ (mask & WORD_MASK)
+        assert got == (ram, 1, 0), f"header word {address}, RAM bits {bits}: {got}"
+        flip_ram(dut, head, address, None, mask)
+        flip_copy(dut, head, address, None, mask)
+        await RisingEdge(dut.clk)
+        got = await read_word(dut, address)
+        assert got == (words[address], 1, 0), f"header word {address}, copy bits {bits}: {got}"
+        flip_copy(dut, head, address, None, mask)
+        await RisingEdge(dut.clk)
+    dut._log.info("double flips in the RAM or in the copy reported for all %d header words",
+                  HDR_WORDS)
+
     # Every word reads back clean once the flips are undone
     for address, data in words.items():
         got = await read_word(dut, address)
         assert got == (data, 0, 0), f"word {address} after the flips: {got}"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_abort_during_write(dut):
+    """An entry whose writes began before an abort is not committed after it, and the next
+    entry is."""
+    Clock(dut.clk, 2, unit="ns").start()
+    for name, value in IDLE.items():
+        getattr(dut, name).value = value
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 4)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+
+    rng = random.Random(78)
+    for abort_at in (0, 2, 5):
+        words = {address: rng.getrandbits(36) for address in range(8)}
+        for index, (address, data) in enumerate(words.items()):
+            dut.wr_valid.value = 1
+            dut.wr_addr.value = address
+            dut.wr_data.value = data
+            dut.abort.value = int(index == abort_at)
+            await RisingEdge(dut.clk)
+        dut.abort.value = 0
+        dut.wr_valid.value = 0
+        dut.wr_commit.value = 1
+        await RisingEdge(dut.clk)
+        dut.wr_commit.value = 0
+        await ClockCycles(dut.clk, 2)
+        await ReadOnly()
+        assert not int(dut.rd_avail.value), f"entry cut by an abort at word {abort_at} committed"
+        await RisingEdge(dut.clk)
+        dut._log.info("entry cut by an abort at word %d refused", abort_at)
+
+    words = {address: rng.getrandbits(36) for address in range(8)}
+    await write_entry(dut, words)
+    await ClockCycles(dut.clk, 2)
+    await ReadOnly()
+    assert int(dut.rd_avail.value), "entry written after the abort not committed"
+    await RisingEdge(dut.clk)
+    for address, data in words.items():
+        got = await read_word(dut, address)
+        assert got == (data, 0, 0), f"word {address} of the entry after the abort: {got}"
+    dut._log.info("entry written after the abort reads back clean")
