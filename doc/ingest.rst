@@ -52,7 +52,10 @@ has no free entry, the channel stream waits.
 Every PRB record on ``prb_o`` holds a channel entry, whether or not it is erased. An erased record
 holds an entry that is never written, so the front end can return every record's ``chan_entry``
 on ``chan_free_i`` in the same way. An entry is free again only when ``chan_free_i`` returns it.
-An index that is not held is ignored.
+An index that is not held is ignored. A release with ``by_name`` set names the PRB by its
+``{seq, prb}`` instead of its index, and frees the entry of that name that is held and not
+waiting for an ended job. The front end releases by name when it could not read the entry's
+state header.
 
 Channel read port and arbitration
 ---------------------------------

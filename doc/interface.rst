@@ -945,9 +945,16 @@ armed has no further effect. This lets you exercise the recovery paths in silico
 state-buffer error is recovered by a recompute of the PRB, and the request takes the PRB
 from a copy of the entry header that the buffer keeps in flops, never from a header word
 read with an error. The log entry of the hit names the job tag and PRB of the entry whose
-word failed, taken from the same copies. When that copy fails its own check too, the PRB is
-erased instead (flag 8 without flag 7). The job and PRB of that erased PRB come from a
-second flop copy of the identity fields, so its REs still leave without an abort.
+word failed.
+
+When a header word fails its check in the RAM and in the copy, or passes in both but the
+two differ, the header cannot be trusted, and the PRB is erased instead. Its REs carry flag
+8 with flags 5 and 6 clear, and flag 7 only when the PRB had already been recomputed. Each
+of them leaves once. The job and PRB of such a PRB
+are taken from the order in which PRBs reach the search, never from the entry, so no pattern
+of errors in an entry can hold up its REs. Its log entry is written when the first RE of the
+PRB reaches the search. Parity is kept per word, so you cannot detect an even number of
+flips that is the same in a header word and in its copy.
 
 A PRB is also erased after a recompute (flags 7 and 8) when the cap of 16 swaps ended its
 loop below ``swap_cap`` and part of the search had already been loaded with the first

@@ -401,9 +401,9 @@ separate parity macro is needed.
 The header words (offsets 0 to 4) of every entry are also kept in flops, 37 bits each with
 their own parity, written by the same writes as the RAM. A header word read from the RAM
 with a parity error is replaced by its copy when the copy passes its own check. The copy
-always holds the true parity, so an injected flip reaches the RAM word only. A second flop
-copy holds only the identity fields (``job.seq``, ``job.tag``, ``prb`` and
-``chan_entry``), again with a parity bit per word.
+always holds the true parity, so an injected flip reaches the RAM word only. A header word
+that passes in the RAM and in the copy but differs from it is reported with ``perr`` and
+is not repaired, because one of the two holds an even number of flips.
 
 Write port
 ~~~~~~~~~~
@@ -454,10 +454,6 @@ Read port
    * - ``repaired``
      - with ``perr``, a header word whose copy passed its check, and ``rdata`` is that
        copy
-   * - ``rtag``, ``rprb``
-     - with ``rvalid``, the job tag and PRB of the entry that the word was read from.
-       They come from the header copy, or from the identity copy when a header copy word
-       fails its check, and never from the RAM.
    * - ``pop``
      - frees the head entry, which may be complete or invalidated
    * - ``invalidate``
@@ -471,7 +467,8 @@ still returns the word of the old head entry.
 
 An abort frees every entry in its own cycle, complete or not, because every entry then
 belongs to a job that the abort ended. A word still being read returns as usual and is
-ignored by the front end.
+ignored by the front end. An entry whose writes began before the abort is not committed
+after it, so no entry of an ended job reaches the reader.
 
 Parity injection
 ~~~~~~~~~~~~~~~~
@@ -494,8 +491,8 @@ held unless the writer drops the entry.
 The unit testbench (``dv/unit/state_buf``) runs random writes, commits, reads, pops,
 invalidations with ``redo`` rewrites, drops and parity injections against a Python
 model of the entries, with a fast, a busy and a slow reader, and checks ``ready``,
-``avail`` and every word read. Its header test also checks that ``rtag`` and ``rprb`` name
-the entry as written while a header word fails in the RAM or in its copy.
+``avail`` and every word read. Its header test flips 1 and 2 bits of every header word in
+the RAM, in the copy and in both, and a further test cuts an entry by an abort.
 
 Recompute
 ---------

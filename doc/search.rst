@@ -76,7 +76,7 @@ Token fields
      - bank of the PRB's context, zero for a token without state
    * - ``prb_flags``
      - the state header's flags, with ``recomputed`` after a parity hit and ``erased`` after
-       a second one
+       a second one, or ``erased`` alone when the header cannot be read
    * - ``c_eff``
      - ``c`` or ``fl(c, tight_shift)`` for a tightened RE
    * - ``yred``
@@ -109,8 +109,9 @@ the last word.
        ``SA_REG`` to ``SA_REG + 7``
 
 When every consumer holds its part, the loader pops the entry and sends its ``chan_entry``
-on ``chan_free_o``. A PRB whose header has ``flags.erased`` set gets its banks set valid
-with ``set_erase`` and no words. With every ``set_valid`` the loader gives the PRB's
+on ``chan_free_o``, or the PRB's ``{seq, prb}`` with ``by_name`` set when the header could
+not be read (see "Parity recovery"). A PRB whose header has ``flags.erased`` set gets its
+banks set valid with ``set_erase`` and no words. With every ``set_valid`` the loader gives the PRB's
 ``{seq, prb}`` on ``set_tag`` (``load_tag`` for the stages), and the consumer keeps it with
 the bank. The load of ``tdm_llr`` also carries ``set_recomputed``, which is high when the PRB
 has had a parity hit, and ``tdm_llr`` keeps it with the bank in the same way.
@@ -173,17 +174,17 @@ Parity recovery
 
 A word read with ``perr`` is not written. The loader raises ``EV_PARITY_STATE``, waits for
 its reads to return, invalidates the entry and sends the header's ``tdm_prb_info_t`` with
-``recompute = 1`` on ``recompute_o``. The event names the job tag and PRB that the buffer
-returns with the failing word (``rtag`` and ``rprb``). The loader's header register cannot
-be used for it, because it still holds the previous entry while the header words of the next
-one arrive. The event is raised for the first failing word of each pass over the entry, so a
-second hit on a recomputed entry raises a second event. When the entry is available again it
-reads the header again and resumes with the consumer that failed. Consumers loaded before
-the hit keep their banks, because a recompute gives the same words unless the recompute cap
-ended its reduction. A second hit on the same entry erases the PRB from the failing consumer
-on. That consumer and every later one get banks loaded as erased, so the PRB's tokens leave
-erased even when the front end has already computed them. If the job has ended while the
-loader waits for the recompute, the entry is popped.
+``recompute = 1`` on ``recompute_o``. The event is raised once for each pass over the entry,
+so a second hit on a recomputed entry raises a second event. A hit on a header word is
+reported when the whole header has been read, with the tag and PRB of the repaired header,
+and a hit on a later word is reported at once, with the name that the entry was given when
+its context was allocated. When the entry is available again it reads the header again and
+resumes with the consumer that failed. Consumers loaded before the hit keep their banks,
+because a recompute gives the same words unless the recompute cap ended its reduction. A
+second hit on the same entry erases the PRB from the failing consumer on. That consumer and
+every later one get banks loaded as erased, so the PRB's tokens leave erased even when the
+front end has already computed them. If the job has ended while the loader waits for the
+recompute, the entry is popped.
 
 tdm_lll sets the header bit just above ``tdm_state_hdr_t`` (bit 159, bit 15 of header
 word 4) when the recompute cap of 16 swaps ended the loop and the descriptor's
@@ -205,18 +206,29 @@ a header word fails its parity check and its copy passes, the buffer returns the
 ``perr`` and ``repaired`` high. The loader reads the whole header even after a hit and keeps
 the header words read with ``perr``, which are then the copy.
 
-When a header word fails in the RAM and in the copy, ``repaired`` stays low and the header
-cannot be trusted. The loader then sends no request and erases the PRB as on a second hit,
-from the consumer being loaded on. An entry whose job has ended is popped instead.
+The header cannot be trusted when a header word fails in the RAM and in the copy, or when
+both pass and differ, which is how an even number of flips in one of them shows. The buffer
+then returns ``perr`` with ``repaired`` low. The loader sends no request and erases the PRB
+as on a second hit, from the consumer being loaded on. An entry whose job has ended is popped
+instead, provided that header word 4, which holds ``job.seq``, was read intact.
 
-The erased context must still name the PRB whose tokens wait for it, and the channel entry
-that it releases must be its own. The buffer therefore keeps a second flop copy of the
-identity fields only (``job.seq``, ``job.tag``, ``prb`` and ``chan_entry``, in header words
-4 and 1), with its own parity bit per word. When a header word fails in the RAM and in the
-full copy and this identity copy passes, the word is returned from the RAM with its identity
-bits replaced from the identity copy, and ``repaired`` stays low. Any two errors in the same
-header word are then survived without an abort. Only a third error, in the identity copy of
-that word, can leave the PRB's tokens waiting for an abort.
+No field of such a header is used to name the PRB, because the errors could have changed
+any of them. The
+PRB is named from the order of the work instead. Entries reach the loader in PRB order, and
+the REs of every PRB that has state reach the front end in the same order, so the first RE
+with state that meets the erased context at the head of the front end belongs to it. The
+loader allocates the context as unnamed and erased, with the ``erased`` PRB flag alone, and
+waits. The front end copies ``job.seq`` and ``prb`` of that RE into the context, and the
+loader takes them with ``job.tag`` for the banks of the later consumers, for
+``EV_PARITY_STATE`` and for the release of the channel entry. The release carries the PRB's
+``{seq, prb}`` with ``by_name`` set, and ``tdm_ingest`` frees the live channel entry of that
+name. Every RE of the PRB then leaves once, erased, and the next entry is loaded as usual.
+
+The rule relies on every entry in the buffer belonging to a live PRB. An abort frees every
+entry, and ``tdm_state_buf`` refuses the commit of an entry whose writes began before the
+abort, so no entry of an ended job can reach the loader afterwards. Parity is kept per word,
+so an even number of flips that is the same in a header word and in its copy cannot be
+detected, and that header is used as it reads.
 
 Backlog watermark
 ~~~~~~~~~~~~~~~~~
