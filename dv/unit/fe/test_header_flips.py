@@ -84,16 +84,17 @@ class BufferBench(Bench):
                     copy = dut.u_buf.header_copy
                     copy.value = int(copy.value) ^ (1 << ((slot * HDR_WORDS + word) * WORD_BITS + bit))
                 self.flipped.append(entry.flip)
-            if getattr(entry, "corrupt", None) is not None and not redo:
+            corrupt = getattr(entry, "corrupt_redo" if redo else "corrupt", None)
+            if corrupt is not None:
                 # The copy is one vector, so all its flips go in one deposit
                 copy_flips = 0
-                for word, ram_mask, copy_mask in entry.corrupt:
+                for word, ram_mask, copy_mask in corrupt:
                     cell = dut.u_buf.u_ram.g_model.storage[(slot << SADDR_BITS) + word]
                     cell.value = int(cell.value) ^ ram_mask
                     copy_flips |= copy_mask << ((slot * HDR_WORDS + word) * WORD_BITS)
                 copy = dut.u_buf.header_copy
                 copy.value = int(copy.value) ^ copy_flips
-                self.flipped.append(entry.corrupt)
+                self.flipped.append(corrupt)
 
         # Start the redo of the head entry, or the next new entry while there is room
         if self.job is None and self.redo_wanted:
@@ -412,3 +413,39 @@ async def test_header_patterns_identity(dut):
 async def test_header_patterns_entry(dut):
     """Every header word of one entry with 1, 2, 3 and all bits flipped in the RAM and the copy."""
     await run_patterns(dut, 62, entry_patterns(random.Random(62)))
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_header_untrusted_after_recompute(dut):
+    """A header repaired from the copy, then unreadable in the recomputed entry: one request,
+    two events that name the PRB, and the PRB erased and flagged recomputed."""
+    bench = BufferBench(dut, seed=63, watermark=0xFFFF)
+    await bench.start()
+    rng = random.Random(63)
+    job = Job(layers=2, mods=(1, 2), m=4, c=40, tag=63, seq=3, prb_count=273)
+    bench.expected_parity = []
+    requests = []
+    for number in range(5):
+        hit = number in (1, 3)
+        add_prb(bench, rng, job, number, 2, number % 2, number % 8, first_prb=number == 0,
+                last_prb=number == 4, hits=[{1}] if hit else (), second_hit=hit)
+        entry = bench.entries[-1]
+        entry.flip = None
+        entry.corrupt = [(1, 1 << 30, 0)] if hit else None
+        word = 4 if number == 1 else 1
+        entry.corrupt_redo = [(word, 1 << 12, 1 << 12)] if hit else None
+        if hit:
+            expect_untrusted(bench, job, number)
+            for token in bench.expected_tokens:
+                if token["prb"] == number:
+                    token["prb_flags"]["recomputed"] = 1
+            bench.expected_parity += [(job.tag, number), (job.tag, number)]
+            request = info_of(entry.words)
+            request["recompute"] = 1
+            requests.append(request)
+    for token in bench.expected_tokens:
+        token["flags"]["tightened"] = 0
+    await bench.run(limit=40000)
+    assert len(bench.flipped) == 4, f"{len(bench.flipped)} of 4 corruptions applied"
+    assert bench.recomputes == requests, f"recompute requests {bench.recomputes} != {requests}"
+    dut._log.info("2 PRBs repaired, then unreadable after the recompute, erased and named")
