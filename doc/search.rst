@@ -473,8 +473,9 @@ datapath (``tdm_llr_lane``):
 
 The lane is built from modules of one row each. ``tdm_llr_map`` holds stages 1 to 6 of one
 row of ``T``, ``tdm_llr_error`` stages 7 to 13 of one row of ``R`` with its own register of
-the ``y0`` row, and ``tdm_llr_sum`` registers the 16 error parts and the regularization terms
-at stage 14 and holds the squares and sums, so the metric leaves the lane at stage 22.
+the ``y0`` row, and ``tdm_llr_energy`` stages 8 to 13 of the regularization term of every row, and
+``tdm_llr_sum`` registers the 16 error parts and the regularization terms at stage 14 and
+holds the squares and sums, so the metric leaves the lane at stage 22.
 
 Every add in the metric has two inputs and at most 32 bits, because a wider or three-input add
 does not fit the clock. Every operand register of a ``T`` product drives that product alone,

@@ -1,4 +1,5 @@
 rtl/llr/tdm_llr_bank.sv
+rtl/llr/tdm_llr_energy.sv
 rtl/llr/tdm_llr_error.sv
 rtl/llr/tdm_llr_gain.sv
 rtl/llr/tdm_llr_lane.sv

@@ -38,9 +38,7 @@ module tdm_llr_lane
   localparam int unsigned U_W = CP_W + 3;
   localparam int unsigned UC_W = 5;
   localparam int unsigned E_W = 20;
-  localparam int unsigned ENERGY_W = 9;
-  localparam int unsigned ENERGY_SPLIT = 5;
-  localparam int unsigned REGT_W = REG_W + ENERGY_W;
+  localparam int unsigned REGT_W = REG_W + 9;
   localparam int unsigned TERMS = 2 * MAX_LAYERS;
 
   typedef logic signed [U_W-1:0] u_t;
@@ -64,15 +62,7 @@ module tdm_llr_lane
   // Clipping
   uc_t uc_7[MAX_LAYERS][2];
   logic [4:0] clips_7;
-  uc_t uc_8[MAX_LAYERS][2];
-
-  // Symbol energy and the regularization term
-  logic [MAX_LAYERS-1:0][ENERGY_W-1:0] energy_9;
-  logic [MAX_LAYERS-1:0][REG_W-1:0] reg_9;
-  logic [MAX_LAYERS-1:0][REGT_W-1:0] regt_low_10;
-  logic [MAX_LAYERS-1:0][REGT_W-1:0] regt_high_10;
-  logic [MAX_LAYERS-1:0][REGT_W-1:0] regt_11;
-  logic [MAX_LAYERS-1:0][REGT_W-1:0] regt_12;
+  logic [MAX_LAYERS-1:0][1:0][UC_W-1:0] energy_uc;
   e_t e_13[TERMS];
   logic [TERMS-1:0][E_W-1:0] sum_e;
   logic [MAX_LAYERS-1:0][REGT_W-1:0] regt_13;
@@ -100,17 +90,6 @@ module tdm_llr_lane
       end
     end
     return result;
-  endfunction
-
-  // Square of 2u + 1 for one part of a clipped component
-  function automatic logic [7:0] odd_square(uc_t u);
-    logic signed [UC_W:0] s;
-    logic [UC_W-1:0] magnitude;
-    logic [7:0] square;
-    s = {u, 1'b1};
-    magnitude = s[UC_W] ? UC_W'(-s) : UC_W'(s);
-    square = magnitude * magnitude;
-    return square;
   endfunction
 
   // Back-mapping, one row of T a module
@@ -206,30 +185,23 @@ module tdm_llr_lane
           bits_8[8*j+bit_index] <= part_bits[bit_index%2][bit_index/2];
         end
       end
-      uc_8 <= uc_7;
     end
   end
 
-  // Stage 9: symbol energy and the regularization constant
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      for (int j = 0; j < MAX_LAYERS; j++) begin
-        energy_9[j] <= ENERGY_W'(odd_square(uc_8[j][0])) + ENERGY_W'(odd_square(uc_8[j][1]));
-        reg_9[j] <= (j < int'(layers_8)) ? bank_reg[bank_8][j] : '0;
-      end
-    end
-  end
+  // Stages 8 to 13: symbol energy and the regularization term
+  tdm_llr_energy u_energy (
+    .clk     (clk),
+    .advance (advance),
+    .uc      (energy_uc),
+    .bank_8  (bank_8),
+    .layers_8(layers_8),
+    .bank_reg(bank_reg),
+    .regt    (regt_13)
+  );
 
-  // Stages 10 to 13: the regularization term as two partial products and their sum
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      for (int j = 0; j < MAX_LAYERS; j++) begin
-        regt_low_10[j] <= reg_9[j] * energy_9[j][ENERGY_SPLIT-1:0];
-        regt_high_10[j] <= reg_9[j] * energy_9[j][ENERGY_W-1:ENERGY_SPLIT];
-        regt_11[j] <= regt_low_10[j] + (regt_high_10[j] << ENERGY_SPLIT);
-      end
-      regt_12 <= regt_11;
-      regt_13 <= regt_12;
+  for (genvar k = 0; k < MAX_LAYERS; k++) begin : g_energy
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      assign energy_uc[k][part] = uc_7[k][part];
     end
   end
 
