@@ -38,7 +38,7 @@ PNR_UTILIZATION_state_buf := 20
 PNR_ASPECT_state_buf := 2.5
 
 # Lanes and rows of the LLR unit
-PNR_UNITS += llr_gain llr_map llr_error llr_sum
+PNR_UNITS += llr_gain llr_map llr_error llr_sum llr_energy
 PNR_TOP_llr_gain := tdm_llr_gain
 PNR_FILES_llr_gain := $(BASE_FILES) rtl/llr/tdm_llr_gain.sv
 PNR_GROUP_llr_gain := llr_gain:tdm_llr_gain:
@@ -51,6 +51,9 @@ PNR_GROUP_llr_error := llr_error:tdm_llr_error:
 PNR_TOP_llr_sum := tdm_llr_sum
 PNR_FILES_llr_sum := $(BASE_FILES) rtl/llr/tdm_llr_sum.sv
 PNR_GROUP_llr_sum := llr_sum:tdm_llr_sum:
+PNR_TOP_llr_energy := tdm_llr_energy
+PNR_FILES_llr_energy := $(BASE_FILES) rtl/llr/tdm_llr_energy.sv
+PNR_GROUP_llr_energy := llr_energy:tdm_llr_energy:
 
 pnr_files = $(or $(PNR_FILES_$(1)),$(call shipped_files,tdm_$(1)))
 pnr_group = $(or $(PNR_GROUP_$(1)),$(1):tdm_$(1):)
