@@ -471,11 +471,27 @@ datapath (``tdm_llr_lane``):
    * - 20 to 22
      - every term below bit 16 of ``d`` summed, then the upper squares added to bits 16 and up
 
-The lane is built from modules of one row each. ``tdm_llr_map`` holds stages 1 to 6 of one
-row of ``T``, ``tdm_llr_error`` stages 7 to 13 of one row of ``R`` with its own register of
-the ``y0`` row, and ``tdm_llr_energy`` stages 8 to 13 of the regularization term of every row, and
-``tdm_llr_sum`` registers the 16 error parts and the regularization terms at stage 14 and
-holds the squares and sums, so the metric leaves the lane at stage 22.
+The lane holds the clipping, the bits and the clip count itself, and the rest in modules of
+their own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - stages
+     - work
+   * - ``tdm_llr_map``, one per row of ``T``
+     - 1 to 6
+     - the row of ``u = T v``
+   * - ``tdm_llr_error``, one per row of ``R``
+     - 7 to 13
+     - the row of ``R u`` and its error, with its own register of the ``y0`` row
+   * - ``tdm_llr_energy``
+     - 8 to 13
+     - the symbol energy and the regularization term of every row
+   * - ``tdm_llr_sum``
+     - 14 to 22
+     - the error parts and the regularization terms registered, then the squares and sums
 
 Every add in the metric has two inputs and at most 32 bits, because a wider or three-input add
 does not fit the clock. Every operand register of a ``T`` product drives that product alone,
