@@ -531,8 +531,8 @@ The gain lanes handle 16 bits a cycle. Each lane is a module of its own (``tdm_l
      - the floor of one, the clip and the sign
 
 Every carry chain in the lane is at most 20 bits long. Each part of the distance has its own
-copy of the mantissa, zeroed where the part is zero, so that every mantissa register drives a
-single product.
+copy of the mantissa, zeroed where the part is zero, and each part of the mantissa its own copy
+of the distance, zeroed in the same way, so that every operand register drives a single product.
 
 A lane whose bit has no counter-hypothesis takes a zero mantissa, for the same reason as the
 zeroed copies of the metric. A two-entry buffer holds the output words, and the pipeline

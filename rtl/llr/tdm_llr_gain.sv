@@ -45,7 +45,7 @@ module tdm_llr_gain
   logic [SUB_SPLIT:0] low_1;
   logic [D_W-SUB_SPLIT-1:0] high_1;
   logic [GAIN_MANT_W-1:0] mant_1;
-  logic [DIFF_W-1:0] diff_2;
+  logic [MANT_PARTS-1:0][DIFF_W-1:0] diff_2;
   logic [DIFF_PARTS-1:0][GAIN_MANT_W-1:0] mant_2;
   logic [PRODUCTS-1:0][PP_W-1:0] part_3;
   wide_t sum_4;
@@ -94,18 +94,23 @@ module tdm_llr_gain
   // Stage 2: take the borrow and saturate the distance to 27 bits. A larger distance gives a
   // magnitude past the LLR limit at the smallest gain of tdm_qr.
   // Each part of the distance gets its own copy of the mantissa, zeroed where the part is zero,
-  // so that synthesis keeps the copies apart and no mantissa bit drives all nine products.
+  // and each part of the mantissa its own copy of the distance, zeroed where that part is zero.
+  // The zeros keep synthesis from merging the copies, so every operand register drives one product.
   always_ff @(posedge clk) begin
     if (advance) begin
       logic [D_W-SUB_SPLIT-1:0] upper;
       logic [DIFF_W-1:0] value;
+      logic [MANT_PARTS*MANT_PART_W-1:0] mant_wide;
       upper = high_1 - (D_W - SUB_SPLIT)'(low_1[SUB_SPLIT]);
       if (upper[D_W-SUB_SPLIT-1:DIFF_W-SUB_SPLIT] != '0) begin
         value = '1;
       end else begin
         value = {upper[DIFF_W-SUB_SPLIT-1:0], low_1[SUB_SPLIT-1:0]};
       end
-      diff_2 <= value;
+      mant_wide = (MANT_PARTS * MANT_PART_W)'(mant_1);
+      for (int m = 0; m < MANT_PARTS; m++) begin
+        diff_2[m] <= (mant_wide[MANT_PART_W*m+:MANT_PART_W] == '0) ? '0 : value;
+      end
       for (int d = 0; d < DIFF_PARTS; d++) begin
         mant_2[d] <= (value[DIFF_PART_W*d+:DIFF_PART_W] == '0) ? '0 : mant_1;
       end
@@ -119,7 +124,7 @@ module tdm_llr_gain
         logic [MANT_PARTS*MANT_PART_W-1:0] mant_wide;
         mant_wide = (MANT_PARTS * MANT_PART_W)'(mant_2[d]);
         for (int m = 0; m < MANT_PARTS; m++) begin
-          part_3[MANT_PARTS*d+m] <= diff_2[DIFF_PART_W*d+:DIFF_PART_W]
+          part_3[MANT_PARTS*d+m] <= diff_2[m][DIFF_PART_W*d+:DIFF_PART_W]
                                   * mant_wide[MANT_PART_W*m+:MANT_PART_W];
         end
       end
