@@ -6,7 +6,7 @@ PNR_REPORT := syn/pnr/report.py
 PNR_BUILD := $(BUILD)/pnr
 PNR_CORES ?= 4
 PNR_UNITS ?= out ctl ingest state_buf search_expand qr_scale qr_noise rsqrt lll_lovasz search_centre search_count \
-  qr_column_row lll_sr_lane lll_rot_lane search_rotate_lane lll_sr
+  qr_column_row lll_sr_lane lll_rot_lane search_rotate_lane lll_sr lll_rot
 
 # Instances laid out: top, sources, utilization in percent, height over width and placement density
 PNR_TOP_out := tdm_out_tb_top
@@ -49,6 +49,9 @@ PNR_GROUP_search_rotate_lane := search_rotate_lane:tdm_search_rotate_lane:
 PNR_TOP_lll_sr := tdm_lll_sr_layout
 PNR_FILES_lll_sr := $(BASE_FILES) $(COMMON_FILES) rtl/lll/tdm_lll_sr_lane.sv rtl/lll/tdm_lll_sr.sv syn/pnr/tdm_lll_sr_layout.sv
 PNR_GROUP_lll_sr := lll_sr:tdm_lll_sr_layout:
+PNR_TOP_lll_rot := tdm_lll_rot_layout
+PNR_FILES_lll_rot := $(BASE_FILES) $(COMMON_FILES) rtl/lll/tdm_lll_rot_lane.sv rtl/lll/tdm_lll_rot.sv syn/pnr/tdm_lll_rot_layout.sv
+PNR_GROUP_lll_rot := lll_rot:tdm_lll_rot_layout:
 PNR_UTILIZATION_ingest := 30
 PNR_UTILIZATION_state_buf := 20
 PNR_ASPECT_state_buf := 2.5
