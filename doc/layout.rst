@@ -4,8 +4,9 @@ Layout
 The design is laid out unit by unit on ASAP7 through the stock OpenROAD flow scripts, because at 2.8
 million cells it is far past the 40,000 cells up to which a block is laid out whole. ``tdm_ctl``,
 ``tdm_ingest``, ``tdm_out`` and ``tdm_state_buf`` are laid out whole. The large units are represented by
-sub-units of under 40,000 cells. Every layout uses the same settings (``syn/pnr/config.mk``) and the same
-constraints as synthesis (``syn/tdm_top.sdc``), and must reach the goals below at 600 MHz.
+sub-units of under 40,000 cells, and their multiplier arrays by one lane each at its full operand widths.
+Every layout uses the same settings (``syn/pnr/config.mk``) and the same constraints as synthesis
+(``syn/tdm_top.sdc``), and must reach the goals below at 600 MHz.
 
 .. list-table::
    :header-rows: 1
@@ -33,7 +34,7 @@ list, one at a time, and print the figures with:
    make pnr
 
 ``make pnr-<unit>`` lays out one unit, and ``make pnr-report`` prints the figures of the layouts that are
-already in ``build/pnr/``. ``PNR_UNITS`` selects the instances (by default all eleven of the table
+already in ``build/pnr/``. ``PNR_UNITS`` selects the instances (by default all seventeen of the table
 below) and ``PNR_CORES`` the cores of each layout (4 by default). A layout of a unit does the following:
 
 #. It synthesizes the unit as ``make synth`` does, and also keeps the synthesis stages that guide the
@@ -113,43 +114,82 @@ there with a few lines. Every instance below runs at the default parameters of i
      - ``tdm_search_count``
      - ``tdm_search``
      - the threshold products of the path metrics of one stage (``LEVEL`` of 0, ``M_MAX`` of 8)
+   * - ``qr_column_row``
+     - ``tdm_qr_column_row``
+     - ``tdm_qr``
+     - one of the 16 rows of the column pipeline (``tdm_qr_column``): the products of the projection, the
+       update of the column entry and its square
+   * - ``lll_sr_lane``
+     - ``tdm_lll_sr_lane``
+     - ``tdm_lll``
+     - one of the 8 lanes of the size reduction (``tdm_lll_sr``): the products of the coefficient with the
+       W, T and T^-1 entries and their sums (``WORK_W`` of 24, as in the unit)
+   * - ``lll_rot_lane``
+     - ``tdm_lll_rot_lane``
+     - ``tdm_lll``
+     - one of the 8 lanes of the Givens rotation (``tdm_lll_rot``): the 24 half products of the rotation
+       and the rounded rotated entries (``WORK_W`` of 24)
+   * - ``search_rotate_lane``
+     - ``tdm_search_rotate_lane``
+     - ``tdm_search``
+     - one of the 4 lanes of the front-end rotation (``tdm_search_rotate``): the 128 partial products of a
+       row of ``Q^H`` with the received vector, the antenna sum and the rounding
+   * - ``lll_sr``
+     - ``tdm_lll_sr_layout``
+     - ``tdm_lll``
+     - ``tdm_lll_sr`` with 2 of its 8 lanes (``LANES`` of 2): the coefficient products and rounding that
+       the lanes share, and the fan-out of the coefficient to more than one lane
+   * - ``lll_rot``
+     - ``tdm_lll_rot_layout``
+     - ``tdm_lll``
+     - ``tdm_lll_rot`` with 1 of its 8 lanes (``LANES`` of 1): the products of the coefficients, of the new
+       diagonal and of the reciprocals, which the lanes share
 
-The sub-units of the large units were synthesized on their own before they were chosen. The table below
-gives the cell counts of the multiplier-bearing sub-units that are past the limit, at their default
-parameters. Their widths and their row and lane counts come from the package (``MAX_LAYERS``,
-``NUM_ANT``), so no parameter of the sub-unit brings them under the limit without also narrowing the
-multipliers that decide the clock.
+The sub-units below are past the limit at their default parameters. Their widths and their row and lane
+counts come from the package (``MAX_LAYERS``, ``NUM_ANT``), and every one of them but those of ``tdm_llr``
+is an array of identical lanes. Each lane is a module of its own at the full operand widths of its
+sub-unit, and it is laid out in place of the sub-unit. The two LLL sub-units also hold multipliers outside
+their lanes, so they take a lane count (``LANES``, ``MAX_LAYERS`` by default), and each is laid out at a
+reduced count through a layout top in ``syn/pnr/``. The adder trees of ``tdm_qr_column`` and the slot
+control of ``tdm_search_rotate`` hold no multiplier and are not laid out.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 24 14 36 26
 
    * - Sub-unit
      - Cells
      - What it holds
+     - Laid out as
    * - ``tdm_qr_column``
      - 133,628
      - the projection and update multipliers of ``tdm_qr`` (128) and their adder trees
+     - ``qr_column_row``
    * - ``tdm_lll_sr``
      - 69,112
      - the size-reduction products of ``tdm_lll``
+     - ``lll_sr_lane``, ``lll_sr``
    * - ``tdm_lll_rot``
      - 127,285
      - the rotation coefficients and the 8 rotation lanes of ``tdm_lll``
+     - ``lll_rot_lane``, ``lll_rot``
    * - ``tdm_llr_lane``
      - 172,063
      - the ``T`` and ``R`` products and the metric of one LLR lane
+     - not laid out
    * - ``tdm_llr_soft``
      - 117,051
      - the counter-hypothesis metrics and the gain products of ``tdm_llr`` (two lanes)
+     - not laid out
    * - ``tdm_search_rotate``
      - 149,222
      - the ``Q^H`` rotation of the search front end
+     - ``search_rotate_lane``
 
 The LLR unit therefore has no multiplier-bearing sub-unit under the limit, and none of its parts is laid
 out. Its bank (``tdm_llr_bank``, 22,418 cells) holds no multiplier, and it is not laid out either.
 The cell counts above are those of synthesis of each sub-unit as its own top, with ``syn/tdm_top.sdc``,
-and they were the same at the commit of the results below.
+at commit ``37b9503``, before the lanes were split out. They were not measured again after the split.
 
 Settings
 ~~~~~~~~
@@ -424,10 +464,194 @@ channel buffer registered it only when a read returned and never cleared it in r
 reset, and ``make pnr-gate`` at commit ``f0545ce`` passes on ``tdm_ingest``. Before the reset of
 ``m_axis_llr_tlast`` was added, the same check found that output of ``tdm_out`` unknown.
 
+Results of the lanes
+~~~~~~~~~~~~~~~~~~~~
+
+The lanes and the two reduced LLL instances were laid out one at a time with ``make pnr-<unit>
+PNR_CORES=3`` on a shared machine, each at the commit given in the second table. The RTL of each
+instance is the same at the commit of this document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 9 7 8 8 8 8 5 8 9 8
+
+   * - Instance
+     - Cells
+     - Area (um2)
+     - Util. (%)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Time (s)
+   * - ``qr_column_row``
+     - 9,364
+     - 1,308.2
+     - 43.8
+     - 107.5
+     - 35.7
+     - 749.0
+     - 18.3
+     - 0
+     - 0
+     - proved
+     - 208
+   * - ``lll_sr_lane``
+     - 9,210
+     - 1,225.7
+     - 44.0
+     - 108.3
+     - 38.7
+     - 732.5
+     - 17.4
+     - 0
+     - 0
+     - proved
+     - 235
+   * - ``lll_rot_lane``
+     - 15,682
+     - 2,063.9
+     - 42.4
+     - 71.6
+     - 62.9
+     - 718.2
+     - 24.2
+     - 0
+     - 0
+     - proved
+     - 450
+   * - ``search_rotate_lane``
+     - 43,033
+     - 5,825.7
+     - 43.7
+     - 267.3
+     - 56.1
+     - 990.3
+     - 21.7
+     - 0
+     - 0
+     - proved
+     - 656
+   * - ``lll_sr``
+     - 22,878
+     - 3,019.6
+     - 44.1
+     - 118.3
+     - 43.7
+     - 737.5
+     - 17.2
+     - 0
+     - 0
+     - proved
+     - 407
+   * - ``lll_rot``
+     - 23,324
+     - 3,039.6
+     - 42.4
+     - 66.6
+     - 69.3
+     - 721.8
+     - 31.1
+     - 0
+     - 0
+     - proved
+     - 334
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 22 36
+
+   * - Instance
+     - Commit
+     - Cells by synthesis
+     - Lanes
+   * - ``qr_column_row``
+     - ``39ee3ff``
+     - 8,186
+     - 1 of 16
+   * - ``lll_sr_lane``
+     - ``d710ea5``
+     - 8,079
+     - 1 of 8
+   * - ``lll_rot_lane``
+     - ``d710ea5``
+     - 14,486
+     - 1 of 8
+   * - ``search_rotate_lane``
+     - ``b84c446``
+     - 37,339
+     - 1 of 4
+   * - ``lll_sr``
+     - ``6547037``
+     - 19,829
+     - 2 of 8
+   * - ``lll_rot``
+     - ``6e5aeaf``
+     - 21,541
+     - 1 of 8
+
+Every lane and reduced instance met every goal at its first attempt, so none was laid out a second time.
+``search_rotate_lane`` has 37,339 cells after synthesis, under the limit, and 43,033 after layout, because
+the flow adds buffers and hold cells. The QR row was first laid out before its update took the projection
+with two more fraction bits, at commit ``90ba4ac``, where it met every goal with 110.8 ps of setup slack
+at the slow corner. The table gives the current row.
+
+Outputs of the lanes
+~~~~~~~~~~~~~~~~~~~~
+
+The constraints give every output of a lane laid out on its own an output delay of 333 ps, which stands
+in for the logic that follows it inside its unit. Every output of ``qr_column_row`` and
+``search_rotate_lane`` comes straight from a register. The LLL lanes and the two reduced LLL instances
+have outputs that pass through logic first, and the table below names the logic that follows each of them
+in the unit. That logic is not part of any layout, and its delay against the 333 ps budget has not been
+measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 26 54
+
+   * - Instance
+     - Unregistered output
+     - Logic that follows it in the unit
+   * - ``lll_sr_lane``
+     - ``sum_w_re``, ``sum_w_im`` (the saturated new entry of W)
+     - the 8-to-1 selection by ``row`` and the load multiplexer of ``check_re`` and ``check_im`` in
+       ``tdm_lll_sr``
+   * - ``lll_sr_lane``
+     - ``outside`` (the range check of the new T and T^-1 entries)
+     - the 8-input OR into ``overflow``, then in ``tdm_lll_core`` the write enables of the W, T and T^-1
+       entries of the step, the next state of the sequencer, and ``correct``, which enables the
+       coefficient and target registers of all 8 lanes
+   * - ``lll_rot_lane``
+     - ``top_re``, ``top_im``, ``bottom_re``, ``bottom_im`` (the rounded rotated entries)
+     - in ``tdm_lll_core``, the input multiplexers of the W, Q and shift-vector entries that the rotation
+       writes, selected by the registered state and pivot indices
+   * - ``lll_sr``
+     - ``mu_zero``, ``mu_applied``, ``needs_correction``, ``overflow``
+     - the next state of the sequencer in ``tdm_lll_core``, and for ``overflow`` and ``mu_applied`` also
+       the write enables and ``correct`` as above
+   * - ``lll_rot``
+     - ``rcp_top``, ``rcp_bottom`` (the new reciprocals), and the lane outputs above
+     - the input multiplexers of the reciprocal registers in ``tdm_lll_core``
+
+The new T and T^-1 entries of ``lll_sr_lane`` are the low bits of registers, and ``new_w_re``, ``new_w_im``
+and ``n_val`` are registers.
+
 What is not met
 ~~~~~~~~~~~~~~~
 
-* The parts of the large units that are past 40,000 cells are not laid out: ``tdm_qr_column``,
-  ``tdm_lll_sr``, ``tdm_lll_rot``, ``tdm_search_rotate`` and every part of ``tdm_llr``.
+* No part of ``tdm_llr`` is laid out.
+* The logic that follows the unregistered outputs of the LLL lanes and of ``lll_sr`` and ``lll_rot``
+  inside ``tdm_lll`` is not laid out, and its delay against the output budget of 333 ps is not measured.
+* Each lane is laid out alone. A signal that drives several lanes in its unit (the projection of the
+  QR rows, the coefficients of the size reduction and the rotation, and the received vector and
+  ``advance`` of the front-end rotation) is timed against the input budget of 333 ps, not with its real
+  fan-out. ``lll_sr`` and ``lll_rot`` show the shared logic of their sub-units driving 2 and 1 of its 8
+  lanes.
+* The adder trees of ``tdm_qr_column`` and the slot control and collection of ``tdm_search_rotate`` hold
+  no multiplier and are not laid out.
 
 No laid-out instance missed a goal, so none is listed with a best figure.
