@@ -92,7 +92,7 @@ module tdm_qr_column
   // Rows of the column: products, update and squares
   dot_t [ROWS-1:0][1:0] row_dot;
   tdm_cval_t r_reg;
-  projection_cval_t [GROUPS-1:0] projection;
+  (* keep *) projection_cval_t [GROUPS-1:0] projection;
   tdm_cval_t [ROWS-1:0] new_column;
   logic [ROWS-1:0][NORM_W-1:0] row_square;
 
@@ -148,7 +148,8 @@ module tdm_qr_column
   // Round the projection for R, and once more with two more fraction bits, one copy per group of
   // rows, for the update. The update uses the finer value because rounding it to the format of R
   // leaves up to 2 LSB of every earlier unit column in the residual, which swamps the last pivot of
-  // an ill-conditioned channel. Neither value can saturate (below 92,800 and 371,200).
+  // an ill-conditioned channel. Neither value can saturate (below 92,800 and 371,200). The copies
+  // are kept, because synthesis would otherwise merge them into one register that drives all 16 rows.
   always_ff @(posedge clk) begin
     r_reg.re <= VAL_W'((dot_sum[DOT_LEVELS][0][0] + R_ROUND) >>> R_SHIFT);
     r_reg.im <= VAL_W'((dot_sum[DOT_LEVELS][0][1] + R_ROUND) >>> R_SHIFT);
