@@ -189,7 +189,10 @@ control of ``tdm_search_rotate`` hold no multiplier and are not laid out.
 The LLR unit therefore has no multiplier-bearing sub-unit under the limit, and none of its parts is laid
 out. Its bank (``tdm_llr_bank``, 22,418 cells) holds no multiplier, and it is not laid out either.
 The cell counts above are those of synthesis of each sub-unit as its own top, with ``syn/tdm_top.sdc``,
-at commit ``37b9503``, before the lanes were split out. They were not measured again after the split.
+at commit ``37b9503``, before the lanes were split out. The same synthesis of the RTL of commit ``52eb562``
+gives 138,464 cells for ``tdm_qr_column``, whose update now takes the wider projection, 68,697 for
+``tdm_lll_sr``, 127,285 for ``tdm_lll_rot`` and 149,284 for ``tdm_search_rotate``. No make target runs
+these syntheses.
 
 Settings
 ~~~~~~~~
@@ -653,5 +656,12 @@ What is not met
   lanes.
 * The adder trees of ``tdm_qr_column`` and the slot control and collection of ``tdm_search_rotate`` hold
   no multiplier and are not laid out.
+
+The synthesis of ``tdm_qr_column`` as its own top shows how far the input budget can be from the unit.
+Synthesis had merged the four copies of the projection into one register that drove all 16 rows, and the
+layout estimate of synthesis gave -67.9 ps on the path from that register into the update products of a
+row. The row laid out alone meets the same products with 107.5 ps to spare against its input budget. The
+copies are now kept apart (commit ``52eb562``), and the worst path of the estimate is -3.1 ps, inside the
+dot products of a row, with +1.7 ps on the projection path. These are estimates of synthesis, not layouts.
 
 No laid-out instance missed a goal, so none is listed with a best figure.
