@@ -658,10 +658,11 @@ What is not met
   no multiplier and are not laid out.
 
 The synthesis of ``tdm_qr_column`` as its own top shows how far the input budget can be from the unit.
-Synthesis had merged the four copies of the projection into one register that drove all 16 rows, and the
-layout estimate of synthesis gave -67.9 ps on the path from that register into the update products of a
-row. The row laid out alone meets the same products with 107.5 ps to spare against its input budget. The
-copies are now kept apart (commit ``52eb562``), and the worst path of the estimate is -3.1 ps, inside the
-dot products of a row, with +1.7 ps on the projection path. These are estimates of synthesis, not layouts.
+Synthesis had merged the four copies of the projection into one register that drove all 16 rows. Its
+layout estimate then missed the clock by 142 ps, and its path report gave -67.9 ps from that register into
+the update products of a row. The row laid out alone meets the same products with 107.5 ps to spare against
+its input budget. The copies are now kept apart (commit ``52eb562``). The estimate then misses the clock by
+90 ps, and the worst path of its report is -3.1 ps, inside the dot products of a row, with +1.7 ps on the
+projection path. These are estimates of synthesis, not layouts, and the sub-unit is too large to lay out.
 
 No laid-out instance missed a goal, so none is listed with a best figure.
