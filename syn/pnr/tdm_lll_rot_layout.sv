@@ -3,7 +3,7 @@
 module tdm_lll_rot_layout
   import tdm_pkg::*;
 #(
-  parameter  int unsigned LANES  = 1,
+  parameter  int unsigned LANES  = 2,
   localparam int unsigned WORK_W = 24,
   localparam int unsigned EXP_W  = 5
 ) (
