@@ -142,8 +142,9 @@ there with a few lines. Every instance below runs at the default parameters of i
    * - ``lll_rot``
      - ``tdm_lll_rot_layout``
      - ``tdm_lll``
-     - ``tdm_lll_rot`` with 1 of its 8 lanes (``LANES`` of 1): the products of the coefficients, of the new
-       diagonal and of the reciprocals, which the lanes share
+     - ``tdm_lll_rot`` with 2 of its 8 lanes (``LANES`` of 2): the products of the coefficients, of the new
+       diagonal and of the reciprocals, which the lanes share, and the fan-out of the coefficients to more
+       than one lane
 
 The sub-units below are past the limit at their default parameters. Their widths and their row and lane
 counts come from the package (``MAX_LAYERS``, ``NUM_ANT``), and every one of them but those of ``tdm_llr``
@@ -551,17 +552,17 @@ instance is the same at the commit of this document.
      - proved
      - 407
    * - ``lll_rot``
-     - 23,324
-     - 3,039.6
-     - 42.4
-     - 66.6
-     - 69.3
-     - 721.8
-     - 31.1
+     - 39,216
+     - 5,118.1
+     - 42.3
+     - 44.4
+     - 72.3
+     - 707.1
+     - 34.3
      - 0
      - 0
      - proved
-     - 334
+     - 364
 
 .. list-table::
    :header-rows: 1
@@ -592,11 +593,13 @@ instance is the same at the commit of this document.
      - 19,829
      - 2 of 8
    * - ``lll_rot``
-     - ``6e5aeaf``
-     - 21,541
-     - 1 of 8
+     - ``f7890c8``
+     - 36,191
+     - 2 of 8
 
-Every lane and reduced instance met every goal at its first attempt, so none was laid out a second time.
+Every lane and reduced instance met every goal at its first attempt. ``lll_rot`` was first laid out with 1
+lane, at commit ``6e5aeaf`` (21,541 cells by synthesis), where it met every goal with 66.6 ps of setup slack
+at the slow corner, and then with 2 lanes to include the fan-out of the coefficients.
 ``search_rotate_lane`` has 37,339 cells after synthesis, under the limit, and 43,033 after layout, because
 the flow adds buffers and hold cells. The QR row was first laid out before its update took the projection
 with two more fraction bits, at commit ``90ba4ac``, where it met every goal with 110.8 ps of setup slack
@@ -652,8 +655,7 @@ What is not met
 * Each lane is laid out alone. A signal that drives several lanes in its unit (the projection of the
   QR rows, the coefficients of the size reduction and the rotation, and the received vector and
   ``advance`` of the front-end rotation) is timed against the input budget of 333 ps, not with its real
-  fan-out. ``lll_sr`` and ``lll_rot`` show the shared logic of their sub-units driving 2 and 1 of its 8
-  lanes.
+  fan-out. ``lll_sr`` and ``lll_rot`` show the shared logic of their sub-units driving 2 of its 8 lanes.
 * The adder trees of ``tdm_qr_column`` and the slot control and collection of ``tdm_search_rotate`` hold
   no multiplier and are not laid out.
 
