@@ -1,0 +1,260 @@
+"""Top-level tests of state header words corrupted in the RAM and both copies."""
+
+import cocotb
+from cocotb.triggers import ClockCycles, ReadOnly, ReadWrite, RisingEdge
+from cocotb.types import LogicArray
+
+import tdm_regs as regs
+import tdm_words as words
+from tdm_model.job import Job
+from tdm_top_env import CheckError, make_stimulus, setup
+from test_top_errors import RECOVERY_LIMIT, clear_events, read_events, report_recovery
+from test_top_recovery import read_log
+
+HEADER_WORDS = 5
+WORD_BITS = 37
+DATA_BITS = 36
+ENTRY_SHIFT = 9
+ENTRIES = 4
+
+# Give up on a job that is not idle this long after its data, then abort it
+HANG_LIMIT = 10000
+
+# First flipped bit per header word, on the PRB and channel entry in word 1 and the tag and
+# sequence number in word 4
+FIRST_BIT = {0: 0, 1: 24, 2: 8, 3: 16, 4: 3}
+
+
+class StateStore:
+    """Hierarchical access to the state RAM, the header copy and the identity copy."""
+
+    def __init__(self, dut):
+        buffer = dut.u_state_buf
+        self.clk = dut.clk
+        self.log = dut._log
+        self.ram = buffer.u_ram.g_model.storage
+        self.commit = buffer.commit_new
+        self.write_entry = buffer.write_entry
+        self.copies = {"header copy": buffer.header_copy}
+        try:
+            self.copies["identity copy"] = buffer.identity_copy
+        except AttributeError:
+            self.log.info("the state buffer has no identity copy, so the RAM and the header "
+                          "copy are corrupted")
+
+    def copy_word(self, name, entry, word):
+        # Take the word from the bit string, because entries never written read as X
+        bits = str(self.copies[name].value)
+        low = len(bits) - (entry * HEADER_WORDS + word + 1) * WORD_BITS
+        return int(bits[low:low + WORD_BITS], 2)
+
+    def header_of(self, entry):
+        # Decode the entry's identity from the header copy, which holds the true words
+        header = 0
+        for word in range(HEADER_WORDS):
+            header |= (self.copy_word("header copy", entry, word) & ((1 << DATA_BITS) - 1)) \
+                << (DATA_BITS * word)
+        info = words.unpack(words.STATE_HDR, header)["info"]
+        return info["job"]["tag"], info["prb"]
+
+    async def wait_commit(self, tag, prb, limit):
+        """Return the entry of (tag, prb) in the cycle after its commit edge."""
+        for _ in range(limit):
+            await RisingEdge(self.clk)
+            await ReadOnly()
+            if int(self.commit.value):
+                entry = int(self.write_entry.value)
+                await RisingEdge(self.clk)
+                if self.header_of(entry) == (tag, prb):
+                    return entry
+        raise CheckError(f"the state entry of tag {tag} PRB {prb} was not committed within "
+                         f"{limit} cycles")
+
+    async def corrupt(self, entry, flips):
+        """Flip bits of header words in every store, in the step of the commit edge."""
+        await ReadWrite()
+        wanted = {}
+        for word, masks in flips.items():
+            address = (entry << ENTRY_SHIFT) + word
+            wanted[("RAM", word)] = int(self.ram[address].value) ^ masks[0]
+            self.ram[address].value = wanted[("RAM", word)]
+        for index, name in enumerate(self.copies, start=1):
+            bits = str(self.copies[name].value)
+            for word, masks in flips.items():
+                wanted[(name, word)] = self.copy_word(name, entry, word) ^ masks[index]
+                low = len(bits) - (entry * HEADER_WORDS + word + 1) * WORD_BITS
+                bits = bits[:low] + f"{wanted[(name, word)]:0{WORD_BITS}b}" + bits[low + WORD_BITS:]
+            self.copies[name].value = LogicArray(bits)
+
+        # Read every corrupted word back before the search can load the entry
+        await ReadOnly()
+        for (name, word), value in wanted.items():
+            if name == "RAM":
+                seen = int(self.ram[(entry << ENTRY_SHIFT) + word].value)
+            else:
+                seen = self.copy_word(name, entry, word)
+            if seen != value:
+                raise CheckError(f"{name} word {word} of entry {entry} reads {seen:#x} after "
+                                 f"the deposit of {value:#x}")
+        return len(self.copies) + 1
+
+
+def flip_masks(word, count):
+    """Masks for the RAM and the two copies, each with `count` bits flipped or all bits.
+
+    An even count gives each store other bits, so that the RAM word and its copy differ
+    although both pass their parity check.
+    """
+    if count == "all":
+        return [(1 << WORD_BITS) - 1] * 3
+    masks = []
+    for store in range(3):
+        first = FIRST_BIT[word] + 4 * store
+        masks.append(sum(1 << ((first + bit) % DATA_BITS) for bit in range(count)))
+    return masks
+
+
+def hit_job(tag, first_prb):
+    return Job(layers=4, mods=(1, 2, 3, 0) + (0,) * 4, m=4, c=48, adaptive_en=1, lll_en=1,
+               delta=90, swap_cap=255, llr_scale=24, tag=tag, first_prb=first_prb, prb_count=2)
+
+
+async def run_hit(env, store, stim, flips):
+    """Run a job whose PRB 1 has its header corrupted. Return (data to idle, hit to idle)."""
+    dut = env.dut
+    job = stim.job
+    target = job.first_prb + 1
+    await clear_events(env)
+    await env.push(job)
+    job_expect = env.expect(stim)
+    corrupted = cocotb.start_soon(corrupt_when_committed(store, job.tag, target, flips))
+    start = env.cycle
+    env.send(stim)
+
+    # Poll the parity event and STATUS until idle, with a cycle watchdog
+    hit_cycle = None
+    while True:
+        if hit_cycle is None and await env.read(regs.event_count(regs.EV_PARITY_STATE)):
+            hit_cycle = env.cycle
+            dut._log.info("state parity event seen %d cycles after the data started",
+                          hit_cycle - start)
+        status = await env.status()
+        if status["idle"]:
+            break
+        if env.cycle - start > HANG_LIMIT:
+            return job_expect, None, hit_cycle, status, start
+    if not corrupted.done():
+        raise CheckError(f"idle before the entry of PRB {target} was corrupted")
+    return job_expect, env.cycle, hit_cycle, None, start
+
+
+async def corrupt_when_committed(store, tag, prb, flips):
+    entry = await store.wait_commit(tag, prb, HANG_LIMIT)
+    stores = await store.corrupt(entry, flips)
+    store.log.info("entry %d of tag %d PRB %d: header words %s corrupted in %d stores", entry,
+                   tag, prb, sorted(flips), stores)
+
+
+async def abort_hung(env, job_expect, status):
+    """Abort a job that did not go idle, so that the remaining words can still be tried."""
+    # A job whose record is written already keeps it, and the abort only clears the block
+    if status["running"]:
+        job_expect.aborted = True
+    start = env.cycle
+    await env.write(regs.CONTROL, regs.CONTROL_ABORT)
+    await env.wait_idle()
+    await env.check_record(job_expect)
+    env.ch_source.clear()
+    env.re_source.clear()
+    await ClockCycles(env.dut.clk, 10)
+    env.log.info("abort written, idle after %d cycles, %d REs of the job left", env.cycle - start,
+                 job_expect.seen)
+
+
+async def run_header_flips(dut, seed, count):
+    env = await setup(dut, seed, input_gaps=0.0, backpressure=0.0)
+    env.limit_cycles(400000)
+    store = StateStore(dut)
+
+    # Time the clean job, which is the traffic before the hits
+    reference_stim = make_stimulus(hit_job(1, 30), seed, ebn0_db=20.0)
+    start = env.cycle
+    await env.run_job(reference_stim)
+    await env.wait_idle()
+    reference = env.cycle - start
+    dut._log.info("clean job: idle after %d cycles", reference)
+
+    cases = [(word,) for word in range(HEADER_WORDS)] + [tuple(range(HEADER_WORDS))]
+    failures = []
+    for index, corrupted_words in enumerate(cases):
+        tag = 10 + index
+        name = f"header word{'s' if len(corrupted_words) > 1 else ''} " \
+               f"{', '.join(map(str, corrupted_words))} with {count} bits flipped"
+        flips = {word: flip_masks(word, count) for word in corrupted_words}
+        stim = make_stimulus(hit_job(tag, 30), seed, ebn0_db=20.0)
+        stim.prbs[1].erased = True
+        target = stim.job.first_prb + 1
+        dut._log.info("%s: masks (RAM, header copy, identity copy) %s", name,
+                      {word: [f"{mask:#x}" for mask in masks] for word, masks in flips.items()})
+        job_expect, idle_cycle, hit_cycle, status, start = await run_hit(env, store, stim, flips)
+        if idle_cycle is None:
+            failures.append(f"{name}: not idle {HANG_LIMIT} cycles after the data started "
+                            f"(parity event {'seen' if hit_cycle else 'not seen'}, STATUS {status})")
+            dut._log.error(failures[-1])
+            await abort_hung(env, job_expect, status)
+            continue
+        await env.check_record(job_expect)
+
+        # Check the events and the log entry of the hit
+        events = await read_events(env)
+        hits = [entry for entry in await read_log(env) if entry[0] >> regs.EV_PARITY_STATE & 1]
+        dut._log.info("%s: events %s, state parity log entries (events, PRB, tag) %s", name,
+                      events, hits)
+        if [(prb, job_tag) for _, prb, job_tag in hits] != [(target, tag)]:
+            failures.append(f"{name}: state parity log entries {hits}, expected one for PRB "
+                            f"{target} of tag {tag}")
+        if events[regs.EV_PARITY_STATE] != 1 or events[regs.EV_PRB_ERASED] != 1:
+            failures.append(f"{name}: PARITY_STATE count {events[regs.EV_PARITY_STATE]} and "
+                            f"PRB_ERASED count {events[regs.EV_PRB_ERASED]}, expected 1 and 1")
+
+        # Time the recovery from the hit and against the clean job
+        if hit_cycle is None:
+            failures.append(f"{name}: no state parity event")
+        else:
+            from_hit = idle_cycle - hit_cycle
+            dut._log.info("%s: idle %d cycles after the parity event (limit %d)", name, from_hit,
+                          RECOVERY_LIMIT)
+            if from_hit > RECOVERY_LIMIT:
+                failures.append(f"{name}: idle {from_hit} cycles after the parity event")
+        try:
+            report_recovery(env, name, idle_cycle - start - reference)
+        except CheckError as error:
+            failures.append(str(error))
+
+    # Run the traffic after the hits bit-exact with pauses and backpressure
+    env.set_pauses(0.2, 0.3)
+    await env.run_job(make_stimulus(hit_job(40, 200).with_(layers=8, mods=(2,) * 8), seed + 1,
+                                    ebn0_db=23.0))
+    await env.finish()
+    if failures:
+        raise CheckError(f"{len(failures)} of {len(cases)} corruptions failed: " + "; ".join(failures))
+
+
+@cocotb.test()
+async def test_header_one_bit(dut):
+    await run_header_flips(dut, 121, 1)
+
+
+@cocotb.test()
+async def test_header_two_bits(dut):
+    await run_header_flips(dut, 122, 2)
+
+
+@cocotb.test()
+async def test_header_three_bits(dut):
+    await run_header_flips(dut, 123, 3)
+
+
+@cocotb.test()
+async def test_header_all_bits(dut):
+    await run_header_flips(dut, 124, "all")
