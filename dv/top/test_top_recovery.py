@@ -383,3 +383,161 @@ async def test_t_overflow(dut):
                  swap_cap=255, llr_scale=16, tag=22, first_prb=61, prb_count=1)
     await env.run_job(make_stimulus(follow, 3072, ebn0_db=23.0))
     await env.finish()
+
+
+# Head entry of the state buffer while the output is held from the start: the PRBs ahead
+# of it are loaded into both banks of every consumer, and it waits for a bank
+FULL_HEAD = 2
+FULL_SEED = 299
+
+
+def full_buffer_stimulus(tag):
+    # Put the heaviest PRB last, behind the four entries and the writer's PRB
+    job = heavy_job(tag, FULL_HEAD + 6).with_(first_prb=120)
+    stim = make_stimulus(job, FULL_SEED + 1, ebn0_db=23.0, channel=correlated_channel(HEAVY_RHO))
+    stim.prbs[-1] = heavy_stimulus(tag).prbs[0]
+    return stim
+
+
+async def held_timeline(env, stim, arm_at=None, release_at=None):
+    """Run a job with the output held, then released, and return its timeline.
+
+    Without release_at, the output is released once tdm_lll has stopped, that is, once it
+    has committed an entry and neither its commit count nor its busy count has moved for
+    600 cycles.
+    """
+    await env.write(regs.PERF_CLEAR, 0)
+    await env.push(stim.job)
+    job_expect = env.expect(stim)
+    env.hold_output(True)
+    start = env.cycle
+    env.send(stim)
+    commits = {0: 0}
+    busy = 0
+    last_busy = 0
+    still = start
+    hit = None
+    released = None
+    armed = None
+    while True:
+        now = env.cycle - start
+        if arm_at is not None and armed is None and now >= arm_at:
+            await env.write(regs.INJECT, regs.INJECT_STATE_BUFFER)
+            armed = now
+        count = await env.read(regs.PERF_LLL_PRBS)
+        busy_now = await env.read(regs.PERF_LLL_BUSY)
+        if count not in commits:
+            commits[count] = now
+        if busy_now != busy or count != max(commits):
+            still = env.cycle
+        if busy_now != busy and released is None:
+            last_busy = now
+        busy = busy_now
+        if hit is None and await env.read(regs.event_count(regs.EV_PARITY_STATE)):
+            hit = (now, count, busy_now)
+        if released is None:
+            due = release_at is not None and now >= release_at
+            stopped = release_at is None and count and env.cycle - still > 600
+            if due or stopped:
+                env.hold_output(False)
+                released = (now, count, busy_now)
+        elif (await env.status())["idle"]:
+            break
+        if now > 100000:
+            raise CheckError(f"job not idle within 100000 cycles, commits at {commits}")
+    await env.check_record(job_expect)
+    return {"expect": job_expect, "idle": env.cycle - start, "commits": commits,
+            "released": released, "hit": hit, "armed": armed, "last_busy": last_busy}
+
+
+# Cycles from the release of the output to the state parity event, measured by
+# test_parity_full_buffer, and how far ahead of the engine's end the event is placed
+RELEASE_TO_HIT = 753
+LATE_MARGIN = 400
+
+
+async def run_full_buffer(dut, seed, late):
+    env = await setup(dut, seed, input_gaps=0.0, backpressure=0.0)
+    env.limit_cycles(200000)
+
+    # Check with the model that the hit PRB, the writer's PRB and the engine's PRB all need
+    # more swaps than a recompute allows
+    reference_stim = full_buffer_stimulus(1)
+    job = reference_stim.job
+    swaps = [bittrue.prepare(prb.H_q, prb.nvar_q, job).swaps for prb in reference_stim.prbs]
+    dut._log.info("model: PRBs %d to %d take %s swaps", job.first_prb,
+                  job.first_prb + job.prb_count - 1, swaps)
+    cap = bittrue.RECOMPUTE_CAP
+    if min(swaps[FULL_HEAD], swaps[FULL_HEAD + 4]) <= cap or swaps[-1] < HEAVY_SWAPS_MIN:
+        raise CheckError(f"PRBs {FULL_HEAD}, {FULL_HEAD + 4} and {FULL_HEAD + 5} take "
+                         f"{swaps[FULL_HEAD]}, {swaps[FULL_HEAD + 4]} and {swaps[-1]} swaps, "
+                         f"expected above {cap}, {cap} and at least {HEAVY_SWAPS_MIN}")
+
+    # Fill the buffer with the output held, and find when tdm_lll stops
+    probe = await held_timeline(env, reference_stim)
+    dut._log.info("clean job: commits at %s, tdm_lll busy until cycle %d, released at %s "
+                  "(cycle, commits, LLL busy), idle after %d cycles", probe["commits"],
+                  probe["last_busy"], probe["released"], probe["idle"])
+    if probe["released"][1] != FULL_HEAD + 4:
+        raise CheckError(f"{probe['released'][1]} entries committed with the output held, "
+                         f"expected {FULL_HEAD + 4} with PRB {FULL_HEAD} at the head")
+    # Arm the buffer about 70 words before entry h commits, so that a word of T is flipped,
+    # which only tdm_llr reads, and tdm_llr holds both banks while the output is held
+    arm_at = probe["commits"][FULL_HEAD + 1] - 70
+    if late:
+        release_at = probe["last_busy"] - LATE_MARGIN - RELEASE_TO_HIT
+        reference = (await held_timeline(env, full_buffer_stimulus(2), release_at=release_at))["idle"]
+        dut._log.info("clean job released at cycle %d: idle after %d cycles", release_at, reference)
+    else:
+        release_at = probe["released"][0]
+        reference = probe["idle"]
+
+    # Hit entry PRB h while it is written, and release the output at the same time
+    await clear_events(env)
+    stim = full_buffer_stimulus(10)
+    stim.prbs[FULL_HEAD].recomputed = True
+    stim.prbs[FULL_HEAD].may_erase = True
+    allow_replays([stim], 0, FULL_HEAD, count=5)
+    hit = await held_timeline(env, stim, arm_at=arm_at, release_at=release_at)
+    events = await read_events(env)
+    record = env.last_record
+    dut._log.info("hit: armed at cycle %s, released at %s, parity event at %s (cycle, commits, "
+                  "LLL busy), idle after %d cycles, events %s, %d capped PRBs", hit["armed"],
+                  hit["released"], hit["hit"], hit["idle"], events, record["capped_prbs"])
+    await check_hit(env, stim.job.first_prb + FULL_HEAD, stim.job.tag)
+
+    # The case needs a full buffer at the hit, and the engine's PRB still in the engine
+    if hit["hit"] is None or hit["hit"][1] != FULL_HEAD + 4:
+        raise CheckError(f"parity event at {hit['hit']}, expected it with {FULL_HEAD + 4} "
+                         f"entries committed, so that the buffer is full")
+    if late and hit["hit"][2] >= probe["released"][2]:
+        raise CheckError(f"LLL busy count {hit['hit'][2]} at the parity event, expected the "
+                         f"engine still reducing (below {probe['released'][2]})")
+    dut._log.info("parity event at cycle %d, %d cycles after the release, tdm_lll stopped at "
+                  "cycle %d in the clean job", hit["hit"][0], hit["hit"][0] - hit["released"][0],
+                  probe["last_busy"])
+
+    # Count one cap event for every PRB that left capped, and one for the hit PRB when its
+    # capped recompute erased it, because an erased PRB carries no capped flag
+    erased = bool(hit["expect"].prbs[FULL_HEAD].seen_erased)
+    if events[regs.EV_LLL_CAP] != record["capped_prbs"] + erased or events[regs.EV_PARITY_STATE] != 1:
+        raise CheckError(f"event counts {events} with {record['capped_prbs']} capped PRBs and "
+                         f"the hit PRB erased {int(erased)}")
+    state = "late in its reduction" if late else "reduced"
+    report_recovery(env, f"state parity with the buffer full and the {swaps[-1]}-swap PRB {state}",
+                    hit["idle"] - reference)
+
+    # Run the next job bit-exact with pauses and backpressure
+    env.set_pauses(0.2, 0.3)
+    await env.run_job(make_stimulus(heavy_job(31, 1).with_(first_prb=9), seed + 1, ebn0_db=23.0))
+    await env.finish()
+
+
+@cocotb.test()
+async def test_parity_full_buffer(dut):
+    await run_full_buffer(dut, 313, late=False)
+
+
+@cocotb.test()
+async def test_parity_full_buffer_late(dut):
+    await run_full_buffer(dut, 315, late=True)
