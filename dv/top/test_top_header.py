@@ -189,13 +189,14 @@ async def run_header_flips(dut, seed, count):
     for index, corrupted_words in enumerate(cases):
         tag = 10 + index
         name = f"header word{'s' if len(corrupted_words) > 1 else ''} " \
-               f"{', '.join(map(str, corrupted_words))} with {count} bits flipped"
+               f"{', '.join(map(str, corrupted_words))} with {count} bit{'' if count == 1 else 's'} flipped"
         flips = {word: flip_masks(word, count) for word in corrupted_words}
         stim = make_stimulus(hit_job(tag, 30), seed, ebn0_db=20.0)
         stim.prbs[1].erased = True
         target = stim.job.first_prb + 1
-        dut._log.info("%s: masks (RAM, header copy, identity copy) %s", name,
-                      {word: [f"{mask:#x}" for mask in masks] for word, masks in flips.items()})
+        stores = ["RAM"] + list(store.copies)
+        dut._log.info("%s: masks %s", name, {word: dict(zip(stores, map(hex, masks)))
+                                              for word, masks in flips.items()})
         job_expect, idle_cycle, hit_cycle, status, start = await run_hit(env, store, stim, flips)
         if idle_cycle is None:
             failures.append(f"{name}: not idle {HANG_LIMIT} cycles after the data started "
