@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles
 import tdm_regs as regs
 from tdm_model import bittrue, stimulus
 from tdm_model.job import Job
-from tdm_top_env import CheckError, allow_replays, make_stimulus, setup
+from tdm_top_env import RE_PER_PRB, CheckError, PrbData, allow_replays, make_stimulus, setup
 from test_top_errors import clear_events, read_events, report_recovery, timed_job
 
 # Exponential transmit correlation and stimulus seed of the PRB with the most swaps found
@@ -391,11 +391,27 @@ FULL_HEAD = 2
 FULL_SEED = 299
 
 
-def full_buffer_stimulus(tag):
+# Rayleigh draw whose recompute at the cap of 16 swaps takes longest, found by the unit
+# bench of the recompute
+SLOW_HEAD_SEED = 6
+SLOW_HEAD_DRAW = 1522
+
+
+def slow_head_prb(job):
+    rng = np.random.default_rng(SLOW_HEAD_SEED)
+    for _ in range(SLOW_HEAD_DRAW + 1):
+        H = stimulus.rayleigh_channel(rng, job.layers)
+    case = stimulus.transmit(rng, H, job, 23.0, RE_PER_PRB)
+    return PrbData(H_q=case.H_q, nvar_q=case.nvar_q, y_q=case.y_q)
+
+
+def full_buffer_stimulus(tag, slow_head=False):
     # Put the heaviest PRB last, behind the four entries and the writer's PRB
     job = heavy_job(tag, FULL_HEAD + 6).with_(first_prb=120)
     stim = make_stimulus(job, FULL_SEED + 1, ebn0_db=23.0, channel=correlated_channel(HEAVY_RHO))
     stim.prbs[-1] = heavy_stimulus(tag).prbs[0]
+    if slow_head:
+        stim.prbs[FULL_HEAD] = slow_head_prb(job)
     return stim
 
 
@@ -456,13 +472,13 @@ RELEASE_TO_HIT = 753
 LATE_MARGIN = 400
 
 
-async def run_full_buffer(dut, seed, late):
+async def run_full_buffer(dut, seed, late=False, slow_head=False):
     env = await setup(dut, seed, input_gaps=0.0, backpressure=0.0)
     env.limit_cycles(200000)
 
     # Check with the model that the hit PRB, the writer's PRB and the engine's PRB all need
     # more swaps than a recompute allows
-    reference_stim = full_buffer_stimulus(1)
+    reference_stim = full_buffer_stimulus(1, slow_head)
     job = reference_stim.job
     swaps = [bittrue.prepare(prb.H_q, prb.nvar_q, job).swaps for prb in reference_stim.prbs]
     dut._log.info("model: PRBs %d to %d take %s swaps", job.first_prb,
@@ -486,7 +502,7 @@ async def run_full_buffer(dut, seed, late):
     arm_at = probe["commits"][FULL_HEAD + 1] - 70
     if late:
         release_at = probe["last_busy"] - LATE_MARGIN - RELEASE_TO_HIT
-        reference = (await held_timeline(env, full_buffer_stimulus(2), release_at=release_at))["idle"]
+        reference = (await held_timeline(env, full_buffer_stimulus(2, slow_head), release_at=release_at))["idle"]
         dut._log.info("clean job released at cycle %d: idle after %d cycles", release_at, reference)
     else:
         release_at = probe["released"][0]
@@ -494,7 +510,7 @@ async def run_full_buffer(dut, seed, late):
 
     # Hit entry PRB h while it is written, and release the output at the same time
     await clear_events(env)
-    stim = full_buffer_stimulus(10)
+    stim = full_buffer_stimulus(10, slow_head)
     stim.prbs[FULL_HEAD].recomputed = True
     stim.prbs[FULL_HEAD].may_erase = True
     allow_replays([stim], 0, FULL_HEAD, count=5)
@@ -524,8 +540,8 @@ async def run_full_buffer(dut, seed, late):
         raise CheckError(f"event counts {events} with {record['capped_prbs']} capped PRBs and "
                          f"the hit PRB erased {int(erased)}")
     state = "late in its reduction" if late else "reduced"
-    report_recovery(env, f"state parity with the buffer full and the {swaps[-1]}-swap PRB {state}",
-                    hit["idle"] - reference)
+    report_recovery(env, f"state parity on a {swaps[FULL_HEAD]}-swap PRB with the buffer full and "
+                    f"the {swaps[-1]}-swap PRB {state}", hit["idle"] - reference)
 
     # Run the next job bit-exact with pauses and backpressure
     env.set_pauses(0.2, 0.3)
@@ -535,9 +551,14 @@ async def run_full_buffer(dut, seed, late):
 
 @cocotb.test()
 async def test_parity_full_buffer(dut):
-    await run_full_buffer(dut, 313, late=False)
+    await run_full_buffer(dut, 313)
 
 
 @cocotb.test()
 async def test_parity_full_buffer_late(dut):
     await run_full_buffer(dut, 315, late=True)
+
+
+@cocotb.test()
+async def test_parity_full_buffer_slow_head(dut):
+    await run_full_buffer(dut, 317, slow_head=True)
