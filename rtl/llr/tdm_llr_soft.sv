@@ -41,13 +41,7 @@ module tdm_llr_soft
   localparam int unsigned KEY_W = 1 + D_W + INDEX_W;
   localparam int unsigned SORT_LAYERS = 6;
   localparam int unsigned GAIN_LANES = SLOT_BITS / 4;
-  localparam int unsigned HALF_W = D_W / 2;
-  localparam int unsigned PROD_W = HALF_W + GAIN_MANT_W;
-  localparam int unsigned X_W = D_W + GAIN_MANT_W;
-  localparam int unsigned MANT_SPLIT = 11;
-  localparam int unsigned QUARTER_W = HALF_W + GAIN_MANT_W - MANT_SPLIT;
-  localparam int unsigned LANE_STAGES = 7;
-  localparam int unsigned GAIN_GROUP_BITS = GAIN_LANES;
+  localparam int unsigned LANE_STAGES = 9;
 
   typedef logic [KEY_W-1:0] key_t;
   typedef logic signed [D_W-1:0] d_t;
@@ -249,28 +243,12 @@ module tdm_llr_soft
 
   assign gain_tag = held_tag;
 
-  // Gain lanes, sixteen bits a cycle. Stage 0 picks the group of the phase.
+  // Gain lanes, sixteen bits a cycle. Each lane registers the group of the phase in its stage 0.
   logic [LANE_STAGES:0] lane_valid;
   logic [LANE_STAGES:0][PHASE_BITS-1:0] lane_phase;
   logic [LANE_STAGES:0][TAG_BITS-1:0] lane_tag;
   logic [LANE_STAGES:0][CLIP_CNT_W-1:0] lane_clips;
-  logic [LANE_STAGES-2:0][GAIN_SHIFT_W-1:0] lane_shift;
-  logic [LANE_STAGES-1:0][GAIN_GROUP_BITS-1:0] lane_missing;
-  logic [LANE_STAGES-1:0][GAIN_GROUP_BITS-1:0] lane_beta;
-  logic [GAIN_MANT_W-1:0] mant_0;
-  logic [GAIN_LANES-1:0][GAIN_MANT_W-1:0] mant_1;
-
-  d_t [GAIN_LANES-1:0] other_0;
-  d_t best_0;
-  logic [GAIN_LANES-1:0][D_W-1:0] diff_1;
-  logic [GAIN_LANES-1:0][3:0][QUARTER_W-1:0] quarter_2;
-  logic [GAIN_LANES-1:0][PROD_W-1:0] high_3;
-  logic [GAIN_LANES-1:0][PROD_W-1:0] low_3;
-  logic [GAIN_LANES-1:0][32:0] sum_low_4;
-  logic [GAIN_LANES-1:0][X_W-33:0] sum_high_4;
-  logic [GAIN_LANES-1:0][X_W-1:0] product_5;
-  logic [GAIN_LANES-1:0][7:0] rounded_6;
-  logic [GAIN_LANES-1:0][LLR_W-1:0] llr_7;
+  logic [GAIN_LANES-1:0][LLR_W-1:0] lane_llr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -285,99 +263,22 @@ module tdm_llr_soft
       lane_phase <= {lane_phase[LANE_STAGES-1:0], held_phase};
       lane_tag <= {lane_tag[LANE_STAGES-1:0], held_tag};
       lane_clips <= {lane_clips[LANE_STAGES-1:0], held_clips};
-      lane_shift <= {lane_shift[LANE_STAGES-3:0], gain.shift};
-      lane_missing <= {lane_missing[LANE_STAGES-2:0], held_missing[GAIN_LANES*held_phase+:GAIN_LANES]};
-      lane_beta <= {lane_beta[LANE_STAGES-2:0], held_beta[GAIN_LANES*held_phase+:GAIN_LANES]};
-      mant_0 <= gain.mant;
-      best_0 <= held_best;
-      for (int lane = 0; lane < GAIN_LANES; lane++) begin
-        other_0[lane] <= held_other[GAIN_LANES*held_phase+lane];
-      end
     end
   end
 
   for (genvar lane = 0; lane < GAIN_LANES; lane++) begin : g_gain
-
-    // Stage 1: distance to the counter-hypothesis, and the mantissa. A lane whose bit has no
-    // counter-hypothesis takes a zero mantissa, which keeps every lane's copy its own register.
-    always_ff @(posedge clk) begin
-      if (advance) begin
-        diff_1[lane] <= D_W'(other_0[lane] - best_0);
-        mant_1[lane] <= lane_missing[0][lane] ? '0 : mant_0;
-      end
-    end
-
-    // Stage 2: four partial products, each half of the distance by each half of the mantissa
-    always_ff @(posedge clk) begin
-      if (advance) begin
-        quarter_2[lane][0] <= diff_1[lane][HALF_W-1:0] * mant_1[lane][MANT_SPLIT-1:0];
-        quarter_2[lane][1] <= diff_1[lane][HALF_W-1:0] * mant_1[lane][GAIN_MANT_W-1:MANT_SPLIT];
-        quarter_2[lane][2] <= diff_1[lane][D_W-1:HALF_W] * mant_1[lane][MANT_SPLIT-1:0];
-        quarter_2[lane][3] <= diff_1[lane][D_W-1:HALF_W] * mant_1[lane][GAIN_MANT_W-1:MANT_SPLIT];
-      end
-    end
-
-    // Stage 3: each half of the distance by the whole mantissa
-    always_ff @(posedge clk) begin
-      if (advance) begin
-        low_3[lane][MANT_SPLIT-1:0] <= quarter_2[lane][0][MANT_SPLIT-1:0];
-        low_3[lane][PROD_W-1:MANT_SPLIT] <= quarter_2[lane][1]
-                                          + QUARTER_W'(quarter_2[lane][0][QUARTER_W-1:MANT_SPLIT]);
-        high_3[lane][MANT_SPLIT-1:0] <= quarter_2[lane][2][MANT_SPLIT-1:0];
-        high_3[lane][PROD_W-1:MANT_SPLIT] <= quarter_2[lane][3]
-                                           + QUARTER_W'(quarter_2[lane][2][QUARTER_W-1:MANT_SPLIT]);
-      end
-    end
-
-    // Stage 4: low word and the high part without its carry
-    always_ff @(posedge clk) begin
-      if (advance) begin
-        sum_low_4[lane] <= 33'(low_3[lane][31:0]) + 33'({high_3[lane][31-HALF_W:0], HALF_W'(0)});
-        sum_high_4[lane] <= (X_W - 32)'(low_3[lane][PROD_W-1:32])
-                          + (X_W - 32)'(high_3[lane][PROD_W-1:32-HALF_W]);
-      end
-    end
-
-    // Stage 5: full product
-    always_ff @(posedge clk) begin
-      if (advance) begin
-        product_5[lane] <= {sum_high_4[lane] + (X_W - 32)'(sum_low_4[lane][32]),
-                            sum_low_4[lane][31:0]};
-      end
-    end
-
-    // Stage 6: round half up and saturate past 255
-    always_ff @(posedge clk) begin
-      if (advance) begin
-        logic [X_W-1:0] quotient;
-        if (lane_shift[5] == '0) begin
-          quotient = product_5[lane];
-          rounded_6[lane] <= (quotient > X_W'(255)) ? 8'd255 : quotient[7:0];
-        end else begin
-          quotient = product_5[lane] >> (lane_shift[5] - GAIN_SHIFT_W'(1));
-          rounded_6[lane] <= (quotient > X_W'(255)) ? 8'd128
-                           : 8'(quotient[7:1]) + 8'(quotient[0]);
-        end
-      end
-    end
-
-    // Stage 7: clip, floor of one and sign
-    always_ff @(posedge clk) begin
-      if (advance) begin
-        logic [7:0] magnitude;
-        if (lane_missing[6][lane]) begin
-          magnitude = 8'(llr_clip);
-        end else if (rounded_6[lane] == '0) begin
-          magnitude = (llr_clip == '0) ? '0 : 8'd1;
-        end else if (rounded_6[lane] > 8'(llr_clip)) begin
-          magnitude = 8'(llr_clip);
-        end else begin
-          magnitude = rounded_6[lane];
-        end
-        llr_7[lane] <= lane_beta[6][lane] ? -magnitude : magnitude;
-      end
-    end
-
+    tdm_llr_gain u_gain (
+      .clk     (clk),
+      .advance (advance),
+      .best    (held_best),
+      .other   (held_other[GAIN_LANES*held_phase+lane]),
+      .mant    (gain.mant),
+      .missing (held_missing[GAIN_LANES*held_phase+lane]),
+      .beta    (held_beta[GAIN_LANES*held_phase+lane]),
+      .shift   (gain.shift),
+      .llr_clip(llr_clip),
+      .llr     (lane_llr[lane])
+    );
   end
 
   // Assemble the sixteen-bit groups in sorted-position slots
@@ -388,7 +289,7 @@ module tdm_llr_soft
 
   always_ff @(posedge clk) begin
     if (advance && lane_valid[LANE_STAGES]) begin
-      slots[GAIN_LANES*lane_phase[LANE_STAGES]+:GAIN_LANES] <= llr_7;
+      slots[GAIN_LANES*lane_phase[LANE_STAGES]+:GAIN_LANES] <= lane_llr;
       slots_tag <= lane_tag[LANE_STAGES];
       slots_clips <= lane_clips[LANE_STAGES];
     end

@@ -15,13 +15,11 @@ module tdm_search_tb_top
   input  logic [SWORD_W-1:0]           state_rdata,
   input  logic                         state_perr,
   input  logic                         state_repaired,
-  input  logic [TAG_W-1:0]             state_rtag,
-  input  logic [PRB_W-1:0]             state_rprb,
   output logic                         state_pop,
   output logic                         state_invalidate,
   output logic                         chan_free_valid,
   input  logic                         chan_free_ready,
-  output logic [CH_ENTRY_W-1:0]        chan_free_data,
+  output logic [$bits(tdm_chan_free_t)-1:0] chan_free_data,
   output logic                         recompute_valid,
   input  logic                         recompute_ready,
   output logic [$bits(tdm_prb_info_t)-1:0] recompute_data,
@@ -50,7 +48,7 @@ module tdm_search_tb_top
 );
 
   tdm_stream_if #(.T(tdm_re_t)) re_link ();
-  tdm_stream_if #(.T(logic [CH_ENTRY_W-1:0])) chan_free_link ();
+  tdm_stream_if #(.T(tdm_chan_free_t)) chan_free_link ();
   tdm_stream_if #(.T(tdm_prb_info_t)) recompute_link ();
   tdm_stream_if #(.T(tdm_tok_t)) list_link ();
   tdm_stream_if #(.T(tdm_y0_t)) y0_link ();
@@ -71,8 +69,6 @@ module tdm_search_tb_top
   assign state_rd.rdata = state_rdata;
   assign state_rd.perr = state_perr;
   assign state_rd.repaired = state_repaired;
-  assign state_rd.rtag = state_rtag;
-  assign state_rd.rprb = state_rprb;
   assign state_pop = state_rd.pop;
   assign state_invalidate = state_rd.invalidate;
 
