@@ -171,7 +171,55 @@ async def abort_hung(env, job_expect, status):
                  job_expect.seen)
 
 
-async def run_header_flips(dut, seed, count):
+def counted_cases(count):
+    """Each header word alone, then all five, with `count` bits flipped in every store."""
+    cases = []
+    for corrupted_words in [(word,) for word in range(HEADER_WORDS)] + [tuple(range(HEADER_WORDS))]:
+        plural = "" if count == 1 else "s"
+        name = f"header word{'s' if len(corrupted_words) > 1 else ''} " \
+               f"{', '.join(map(str, corrupted_words))} with {count} bit{plural} flipped"
+        cases.append((name, {word: flip_masks(word, count) for word in corrupted_words}))
+    return cases
+
+
+def field_bit(path, index=0):
+    """Header word and bit of bit `index` of a field of the state header."""
+    values = {"info": {}}
+    inner = values["info"]
+    for name in path[:-1]:
+        inner[name] = {}
+        inner = inner[name]
+    inner[path[-1]] = 1 << index
+    position = words.pack(words.STATE_HDR, values).bit_length() - 1
+    return divmod(position, DATA_BITS)
+
+
+def mixed_masks(ram_bits, copy_bits):
+    # Flip the named (word, bit) pairs, leaving any identity copy untouched
+    masks = {}
+    for store, bits in enumerate((ram_bits, copy_bits)):
+        for word, bit in bits:
+            masks.setdefault(word, [0, 0, 0])[store] |= 1 << bit
+    return masks
+
+
+def mixed_cases():
+    """One flip in one store and two in the other, on the PRB, channel entry, seq and tag."""
+    prb = [field_bit(("prb",), bit) for bit in (0, 1)]
+    channel = [field_bit(("chan_entry",), bit) for bit in (0, 1)]
+    seq = [field_bit(("job", "seq"), bit) for bit in (0, 1)]
+    tag = [field_bit(("job", "tag"), bit) for bit in (0, 1)]
+    return [
+        ("one RAM flip and two copy flips in the PRB", mixed_masks(prb[:1], prb)),
+        ("one RAM flip and two copy flips in the channel entry", mixed_masks(channel[:1], channel)),
+        ("two RAM flips in the PRB and one copy flip", mixed_masks(prb, prb[:1])),
+        ("two RAM flips in the channel entry and one copy flip", mixed_masks(channel, channel[1:])),
+        ("one RAM flip and two copy flips in the sequence number", mixed_masks(seq[:1], seq)),
+        ("two RAM flips in the tag and one copy flip", mixed_masks(tag, tag[:1])),
+    ]
+
+
+async def run_header_cases(dut, seed, cases):
     env = await setup(dut, seed, input_gaps=0.0, backpressure=0.0)
     env.limit_cycles(400000)
     store = StateStore(dut)
@@ -184,13 +232,9 @@ async def run_header_flips(dut, seed, count):
     reference = env.cycle - start
     dut._log.info("clean job: idle after %d cycles", reference)
 
-    cases = [(word,) for word in range(HEADER_WORDS)] + [tuple(range(HEADER_WORDS))]
     failures = []
-    for index, corrupted_words in enumerate(cases):
+    for index, (name, flips) in enumerate(cases):
         tag = 10 + index
-        name = f"header word{'s' if len(corrupted_words) > 1 else ''} " \
-               f"{', '.join(map(str, corrupted_words))} with {count} bit{'' if count == 1 else 's'} flipped"
-        flips = {word: flip_masks(word, count) for word in corrupted_words}
         stim = make_stimulus(hit_job(tag, 30), seed, ebn0_db=20.0)
         stim.prbs[1].erased = True
         target = stim.job.first_prb + 1
@@ -243,19 +287,24 @@ async def run_header_flips(dut, seed, count):
 
 @cocotb.test()
 async def test_header_one_bit(dut):
-    await run_header_flips(dut, 121, 1)
+    await run_header_cases(dut, 121, counted_cases(1))
 
 
 @cocotb.test()
 async def test_header_two_bits(dut):
-    await run_header_flips(dut, 122, 2)
+    await run_header_cases(dut, 122, counted_cases(2))
 
 
 @cocotb.test()
 async def test_header_three_bits(dut):
-    await run_header_flips(dut, 123, 3)
+    await run_header_cases(dut, 123, counted_cases(3))
 
 
 @cocotb.test()
 async def test_header_all_bits(dut):
-    await run_header_flips(dut, 124, "all")
+    await run_header_cases(dut, 124, counted_cases("all"))
+
+
+@cocotb.test()
+async def test_header_mixed(dut):
+    await run_header_cases(dut, 125, mixed_cases())
