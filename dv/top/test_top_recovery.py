@@ -5,7 +5,7 @@ import numpy as np
 from cocotb.triggers import ClockCycles
 
 import tdm_regs as regs
-from tdm_model import bittrue, stimulus
+from tdm_model import bittrue, stimulus, sweep
 from tdm_model.job import Job
 from tdm_top_env import RE_PER_PRB, CheckError, PrbData, allow_replays, make_stimulus, setup
 from test_top_errors import clear_events, read_events, report_recovery, timed_job
@@ -415,12 +415,12 @@ def full_buffer_stimulus(tag, slow_head=False):
     return stim
 
 
-async def held_timeline(env, stim, arm_at=None, release_at=None):
+async def held_timeline(env, stim, arm_at=(), release_at=None):
     """Run a job with the output held, then released, and return its timeline.
 
     Without release_at, the output is released once tdm_lll has stopped, that is, once it
     has committed an entry and neither its commit count nor its busy count has moved for
-    600 cycles.
+    600 cycles. The state buffer is armed at each cycle of arm_at.
     """
     await env.write(regs.PERF_CLEAR, 0)
     await env.push(stim.job)
@@ -434,12 +434,12 @@ async def held_timeline(env, stim, arm_at=None, release_at=None):
     still = start
     hit = None
     released = None
-    armed = None
+    armed = []
     while True:
         now = env.cycle - start
-        if arm_at is not None and armed is None and now >= arm_at:
+        if len(armed) < len(arm_at) and now >= arm_at[len(armed)]:
             await env.write(regs.INJECT, regs.INJECT_STATE_BUFFER)
-            armed = now
+            armed.append(now)
         count = await env.read(regs.PERF_LLL_PRBS)
         busy_now = await env.read(regs.PERF_LLL_BUSY)
         if count not in commits:
@@ -499,7 +499,7 @@ async def run_full_buffer(dut, seed, late=False, slow_head=False):
                          f"expected {FULL_HEAD + 4} with PRB {FULL_HEAD} at the head")
     # Arm the buffer about 70 words before entry h commits, so that a word of T is flipped,
     # which only tdm_llr reads, and tdm_llr holds both banks while the output is held
-    arm_at = probe["commits"][FULL_HEAD + 1] - 70
+    arm_at = (probe["commits"][FULL_HEAD + 1] - 70,)
     if late:
         release_at = probe["last_busy"] - LATE_MARGIN - RELEASE_TO_HIT
         reference = (await held_timeline(env, full_buffer_stimulus(2, slow_head), release_at=release_at))["idle"]
@@ -562,3 +562,52 @@ async def test_parity_full_buffer_late(dut):
 @cocotb.test()
 async def test_parity_full_buffer_slow_head(dut):
     await run_full_buffer(dut, 317, slow_head=True)
+
+
+@cocotb.test()
+async def test_parity_two_entries(dut):
+    env = await setup(dut, 319, input_gaps=0.0, backpressure=0.0)
+    env.limit_cycles(200000)
+    point = sweep.THROUGHPUT_POINT
+    job = sweep.point_job(point, sweep.OPERATING_C[point]).with_(first_prb=60, prb_count=10)
+    hit_prbs = (4, 5)
+
+    # Fill the state buffer with the output held, then release it once tdm_lll has stopped,
+    # so that the search sets the pace with the buffer full
+    clean = await held_timeline(env, make_stimulus(job.with_(tag=1), 319, ebn0_db=point[2]))
+    dut._log.info("clean job: commits at %s, released at %s (cycle, commits, LLL busy), idle "
+                  "after %d cycles", clean["commits"], clean["released"], clean["idle"])
+    if clean["released"][1] < hit_prbs[-1] + 1:
+        raise CheckError(f"{clean['released'][1]} entries committed with the output held, "
+                         f"expected the entries of PRBs {hit_prbs} among them")
+
+    # Flip a front-end word of each of the two entries, about 300 words before each commits,
+    # so that both hits are repaired by a recompute after the release
+    await clear_events(env)
+    stim = make_stimulus(job.with_(tag=10), 319, ebn0_db=point[2])
+    for index in hit_prbs:
+        stim.prbs[index].recomputed = True
+        stim.prbs[index].may_erase = True
+    allow_replays([stim], 0, hit_prbs[0], count=5)
+    arm_at = tuple(clean["commits"][index + 1] - 300 for index in hit_prbs)
+    hit = await held_timeline(env, stim, arm_at=arm_at, release_at=clean["released"][0])
+    events = await read_events(env)
+    hits = [entry for entry in await read_log(env) if entry[0] >> regs.EV_PARITY_STATE & 1]
+    dut._log.info("hits: armed at cycles %s, released at %s, first parity event at %s (cycle, "
+                  "commits, LLL busy), idle after %d cycles, events %s, state parity log entries "
+                  "(events, PRB, tag) %s", hit["armed"], hit["released"], hit["hit"], hit["idle"],
+                  events, hits)
+    named = [(prb, tag) for _, prb, tag in hits]
+    want = [(job.first_prb + index, 10) for index in hit_prbs]
+    if named != want or events[regs.EV_PARITY_STATE] != 2:
+        raise CheckError(f"state parity log entries {hits} and count {events[regs.EV_PARITY_STATE]}, "
+                         f"expected one entry each for {want}")
+    if hit["hit"] is None or hit["hit"][0] < hit["released"][0]:
+        raise CheckError(f"first parity event at {hit['hit']}, expected it after the release")
+    report_recovery(env, "state parity on two consecutive entries", hit["idle"] - clean["idle"])
+
+    # Run the next job bit-exact with pauses and backpressure
+    env.set_pauses(0.2, 0.3)
+    await env.run_job(make_stimulus(job.with_(tag=31, first_prb=9, prb_count=1), 320,
+                                    ebn0_db=point[2]))
+    await env.finish()
