@@ -76,7 +76,7 @@ Token fields
      - bank of the PRB's context, zero for a token without state
    * - ``prb_flags``
      - the state header's flags, with ``recomputed`` after a parity hit and ``erased`` after
-       a second one
+       a second one, or ``erased`` alone when the header cannot be read
    * - ``c_eff``
      - ``c`` or ``fl(c, tight_shift)`` for a tightened RE
    * - ``yred``
@@ -109,8 +109,9 @@ the last word.
        ``SA_REG`` to ``SA_REG + 7``
 
 When every consumer holds its part, the loader pops the entry and sends its ``chan_entry``
-on ``chan_free_o``. A PRB whose header has ``flags.erased`` set gets its banks set valid
-with ``set_erase`` and no words. With every ``set_valid`` the loader gives the PRB's
+on ``chan_free_o``, or the PRB's ``{seq, prb}`` with ``by_name`` set when the header could
+not be read (see "Parity recovery"). A PRB whose header has ``flags.erased`` set gets its
+banks set valid with ``set_erase`` and no words. With every ``set_valid`` the loader gives the PRB's
 ``{seq, prb}`` on ``set_tag`` (``load_tag`` for the stages), and the consumer keeps it with
 the bank. The load of ``tdm_llr`` also carries ``set_recomputed``, which is high when the PRB
 has had a parity hit, and ``tdm_llr`` keeps it with the bank in the same way.
@@ -173,17 +174,17 @@ Parity recovery
 
 A word read with ``perr`` is not written. The loader raises ``EV_PARITY_STATE``, waits for
 its reads to return, invalidates the entry and sends the header's ``tdm_prb_info_t`` with
-``recompute = 1`` on ``recompute_o``. The event names the job tag and PRB that the buffer
-returns with the failing word (``rtag`` and ``rprb``). The loader's header register cannot
-be used for it, because it still holds the previous entry while the header words of the next
-one arrive. The event is raised for the first failing word of each pass over the entry, so a
-second hit on a recomputed entry raises a second event. When the entry is available again it
-reads the header again and resumes with the consumer that failed. Consumers loaded before
-the hit keep their banks, because a recompute gives the same words unless the recompute cap
-ended its reduction. A second hit on the same entry erases the PRB from the failing consumer
-on. That consumer and every later one get banks loaded as erased, so the PRB's tokens leave
-erased even when the front end has already computed them. If the job has ended while the
-loader waits for the recompute, the entry is popped.
+``recompute = 1`` on ``recompute_o``. The event is raised once for each pass over the entry,
+so a second hit on a recomputed entry raises a second event. A hit on a header word is
+reported when the whole header has been read, with the tag and PRB of the repaired header,
+and a hit on a later word is reported at once, with the name that the entry was given when
+its context was allocated. When the entry is available again it reads the header again and
+resumes with the consumer that failed. Consumers loaded before the hit keep their banks,
+because a recompute gives the same words unless the recompute cap ended its reduction. A
+second hit on the same entry erases the PRB from the failing consumer on. That consumer and
+every later one get banks loaded as erased, so the PRB's tokens leave erased even when the
+front end has already computed them. If the job has ended while the loader waits for the
+recompute, the entry is popped.
 
 tdm_lll sets the header bit just above ``tdm_state_hdr_t`` (bit 159, bit 15 of header
 word 4) when the recompute cap of 16 swaps ended the loop and the descriptor's
@@ -205,18 +206,29 @@ a header word fails its parity check and its copy passes, the buffer returns the
 ``perr`` and ``repaired`` high. The loader reads the whole header even after a hit and keeps
 the header words read with ``perr``, which are then the copy.
 
-When a header word fails in the RAM and in the copy, ``repaired`` stays low and the header
-cannot be trusted. The loader then sends no request and erases the PRB as on a second hit,
-from the consumer being loaded on. An entry whose job has ended is popped instead.
+The header cannot be trusted when a header word fails in the RAM and in the copy, or when
+both pass and differ, which is how an even number of flips in one of them shows. The buffer
+then returns ``perr`` with ``repaired`` low. The loader sends no request and erases the PRB
+as on a second hit, from the consumer being loaded on. An entry whose job has ended is popped
+instead, provided that header word 4, which holds ``job.seq``, was read intact.
 
-The erased context must still name the PRB whose tokens wait for it, and the channel entry
-that it releases must be its own. The buffer therefore keeps a second flop copy of the
-identity fields only (``job.seq``, ``job.tag``, ``prb`` and ``chan_entry``, in header words
-4 and 1), with its own parity bit per word. When a header word fails in the RAM and in the
-full copy and this identity copy passes, the word is returned from the RAM with its identity
-bits replaced from the identity copy, and ``repaired`` stays low. Any two errors in the same
-header word are then survived without an abort. Only a third error, in the identity copy of
-that word, can leave the PRB's tokens waiting for an abort.
+No field of such a header is used to name the PRB, because the errors could have changed
+any of them. The
+PRB is named from the order of the work instead. Entries reach the loader in PRB order, and
+the REs of every PRB that has state reach the front end in the same order, so the first RE
+with state that meets the erased context at the head of the front end belongs to it. The
+loader allocates the context as unnamed and erased, with the ``erased`` PRB flag alone, and
+waits. The front end copies ``job.seq`` and ``prb`` of that RE into the context, and the
+loader takes them with ``job.tag`` for the banks of the later consumers, for
+``EV_PARITY_STATE`` and for the release of the channel entry. The release carries the PRB's
+``{seq, prb}`` with ``by_name`` set, and ``tdm_ingest`` frees the live channel entry of that
+name. Every RE of the PRB then leaves once, erased, and the next entry is loaded as usual.
+
+The rule relies on every entry in the buffer belonging to a live PRB. An abort frees every
+entry, and ``tdm_state_buf`` refuses the commit of an entry whose writes began before the
+abort, so no entry of an ended job can reach the loader afterwards. Parity is kept per word,
+so an even number of flips that is the same in a header word and in its copy cannot be
+detected, and that header is used as it reads.
 
 Backlog watermark
 ~~~~~~~~~~~~~~~~~
@@ -297,14 +309,19 @@ A token with work then sends its survivors to the centre unit two at a time, one
 cycle, and the input takes the next token after the last pair.
 
 The enumerator takes the slots in order once both the centre and the count of a slot have
-landed, and it issues one batch of eight candidates a cycle. The selection network reduces
-the batches of an RE to one list, which enters the result queue. The parents of the RE
-(centres, directions, evaluated count, cut flag and ``M``) entered the parent queue when its
-enumeration started. Both queues hold 8 entries, and an enumeration starts only with a free
-parent entry, so a final list always finds room. The heads of both queues move together into
-a head register, and the output register is loaded from that register and the head of the
-context queue. A token without work leaves from the context queue alone, with its metrics
-zero.
+landed, and it issues one batch of eight candidates a cycle. It takes the batch count and row
+bases of a slot at the start, and the parents (centres, directions, metrics and the diagonal)
+one cycle later. By then the last batch of the previous RE has read its parents, so the
+enumerator holds a single copy of them. The slot is not written again before that cycle,
+because a new RE takes it no earlier and its results arrive much later.
+
+The selection network reduces the batches of an RE to one list, which enters the result
+queue. The parents of the RE (centres, directions, evaluated count, cut flag and ``M``)
+entered the parent queue when its enumeration started. Both queues hold 8 entries, and an
+enumeration starts only with a free parent entry, so a final list always finds room. The heads
+of both queues move together into a head register, and the output register is loaded from
+that register and the head of the context queue. A token without work leaves from the
+context queue alone, with its metrics zero.
 
 .. list-table::
    :header-rows: 1
@@ -368,6 +385,35 @@ because each of those tokens releases its bank when it leaves. A bank is reporte
 once the count is zero, so after an abort the loader can refill a bank as soon as its last
 token has left the stage.
 
+Job table
+~~~~~~~~~
+
+Between the stages a token names its job by its sequence number alone. ``tdm_search_pipe``
+holds one entry per sequence number with the job fields that a later part reads:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - read by
+   * - ``layers``, ``mods``, ``m``, ``adaptive_en``
+     - every stage, at the start of a token
+   * - ``layers``, ``mods``
+     - ``tdm_llr`` and ``tdm_out``
+   * - ``tag``
+     - ``tdm_out`` and the watchdog event of ``tdm_search``
+
+Every token that enters the pipeline writes its job's entry, and the output restores the
+fields from it, so ``tdm_llr`` receives the same token as before. The other job fields
+(``first_prb``, ``prb_count``, ``delta``, ``c``, ``lll_en``, ``swap_cap`` and ``llr_scale``)
+are not kept and leave the pipeline as zero. The token carries ``c_eff`` instead of ``c``.
+
+An entry holds while any token of its job is inside. A sequence number is given to a new job
+only after the completion record of the old one has been written (interface document, section
+"Descriptor and push"), and ``tdm_out`` writes that record with the job's last token. The tokens
+of a job ended by an abort also leave ahead of its record, so the rule holds after an abort as
+well. The pipeline checker asserts it (``a_seq_kept``).
+
 Context queue
 ~~~~~~~~~~~~~
 
@@ -376,9 +422,10 @@ because a token with work leaves with a new list and a token without work leaves
 metrics. The symbols of the stage's own level and below are not kept either, because every
 token enters with them zero. The targets ``yred`` of the stage's own level and above are
 dropped as well, because no later stage reads them, so every token leaves level 0 with all
-targets zero (``tdm_llr`` does not read them). A queue at level ``i`` is therefore
-``132 + 18 * max(1, i) + 80 * max(1, 15 - i)`` bits wide. With 64 by 256 macros this takes 6
-macros at level 0 and 2 at levels 14 and 15, 62 for the 16 stages against 128 for full
+targets zero (``tdm_llr`` does not read them). Of the job the queue keeps the sequence number
+and the token's root decision, which the gather needs. A queue at level ``i`` is therefore
+``50 + 18 * max(1, i) + 80 * max(1, 15 - i)`` bits wide. With 64 by 256 macros this takes 5
+macros at levels 0 to 3 and 2 at levels 12 to 15, 56 for the 16 stages against 128 for full
 tokens.
 
 The queue is a one-port RAM whose read register is the head. An empty head is refilled
@@ -434,7 +481,7 @@ LLR unit
 of the tdm_llr section of the numerics document. The bank rules above apply. A token that
 meets a bank loaded as erased leaves erased, with ``prb_flags.erased`` set.
 
-Each RE takes 4 cycles, two candidates a cycle. Each candidate has its own 21-stage metric
+Each RE takes 4 cycles, two candidates a cycle. Each candidate has its own 22-stage metric
 datapath (``tdm_llr_lane``):
 
 .. list-table::
@@ -461,13 +508,20 @@ datapath (``tdm_llr_lane``):
    * - 13
      - the error vector with its saturation
    * - 14
+     - the error parts and the regularization terms are registered
+   * - 15
      - the squares of the error as partial products: the upper 10 bits squared, the upper
        times the lower 10 bits, and the lower 10 bits squared and floored by 16
-   * - 15 to 18
+   * - 16 to 19
      - each kind of partial product and the regularization terms summed over the RE, pairs a
        stage
-   * - 19 to 21
+   * - 20 to 22
      - every term below bit 16 of ``d`` summed, then the upper squares added to bits 16 and up
+
+The lane is built from modules of one row each. ``tdm_llr_map`` holds stages 1 to 6 of one
+row of ``T``, ``tdm_llr_error`` stages 7 to 13 of one row of ``R`` with its own register of
+the ``y0`` row, and ``tdm_llr_sum`` registers the 16 error parts and the regularization terms
+at stage 14 and holds the squares and sums, so the metric leaves the lane at stage 22.
 
 Every add in the metric has two inputs and at most 32 bits, because a wider or three-input add
 does not fit the clock. Every operand register of a ``T`` product drives that product alone,
@@ -479,7 +533,7 @@ The list of 8 is then sorted by ``{d, n}`` in a 6-layer network with one compare
 select per layer, and every bit takes its counter-hypothesis from the first candidate in
 sorted order whose bit differs.
 
-The gain lanes handle 16 bits a cycle:
+The gain lanes handle 16 bits a cycle. Each lane is a module of its own (``tdm_llr_gain``):
 
 .. list-table::
    :header-rows: 1
@@ -487,27 +541,35 @@ The gain lanes handle 16 bits a cycle:
    * - stage
      - work
    * - 0
-     - the 16 counter-hypothesis metrics of the phase and the gain are picked
+     - the lane registers its counter-hypothesis metric of the phase, the best metric and the
+       gain
    * - 1
-     - the best metric is subtracted
+     - the best metric is subtracted, as a lower 20-bit and an upper 20-bit half
    * - 2
-     - four partial products, each 20-bit half of the distance by the lower 11 or the upper
-       12 bits of the mantissa
+     - the borrow is taken and the distance is saturated to 27 bits
    * - 3
-     - each half of the distance by the whole mantissa
-   * - 4 and 5
-     - the full product, as a low word with its carry and a high part, then the carry added
-   * - 6
+     - nine partial products, each 9-bit part of the distance by each 8-bit part of the
+       mantissa
+   * - 4
+     - the partial products are compressed to a sum and a carry word in four levels of
+       three-to-two adders
+   * - 5 to 7
+     - the two words are added in 17-bit chunks, one chunk a stage, and the shift is decoded
+   * - 8
      - rounding, and a saturation past 255
-   * - 7
+   * - 9
      - the floor of one, the clip and the sign
+
+Every carry chain in the lane is at most 20 bits long. Each part of the distance has its own
+copy of the mantissa, zeroed where the part is zero, so that every mantissa register drives a
+single product.
 
 A lane whose bit has no counter-hypothesis takes a zero mantissa, for the same reason as the
 zeroed copies of the metric. A two-entry buffer holds the output words, and the pipeline
 advances while the buffer has a free entry or its last stage is empty, so ``llr_o.ready``
 drives no pipeline register. The whole unit stalls as one pipeline.
 
-An RE is taken 48 cycles before its word is valid on ``llr_o`` when the output is ready. The
+An RE is taken 51 cycles before its word is valid on ``llr_o`` when the output is ready. The
 tag ring holds 16 REs and the ``y0`` ring holds 8. The ``y0`` word is read into a register at
 stage 12, at most 15 cycles after the RE was taken, and its entry is written again no earlier
 than 32 cycles after that. The bound checker counts the REs inside, the output buffer included, and fails
@@ -547,6 +609,9 @@ Checkers
      - a token that needs a bank starts only on a valid bank tagged with its
        ``{seq, prb}``, work only with a bank, one final list per RE, every bank release
        matches a last token counted at its start
+   * - ``tdm_search_pipe_checker``
+     - handshakes, tokens leave in order, survivor counts and sorted lists, loads only into
+       free banks, a sequence number keeps its job while any of its tokens is inside
 
 Testbenches
 -----------
