@@ -34,7 +34,7 @@ list, one at a time, and print the figures with:
    make pnr
 
 ``make pnr-<unit>`` lays out one unit, and ``make pnr-report`` prints the figures of the layouts that are
-already in ``build/pnr/``. ``PNR_UNITS`` selects the instances (by default all seventeen of the table
+already in ``build/pnr/``. ``PNR_UNITS`` selects the instances (by default every instance of the table
 below) and ``PNR_CORES`` the cores of each layout (4 by default). A layout of a unit does the following:
 
 #. It synthesizes the unit as ``make synth`` does, and also keeps the synthesis stages that guide the
@@ -145,10 +145,26 @@ there with a few lines. Every instance below runs at the default parameters of i
      - ``tdm_lll_rot`` with 2 of its 8 lanes (``LANES`` of 2): the products of the coefficients, of the new
        diagonal and of the reciprocals, which the lanes share, and the fan-out of the coefficients to more
        than one lane
+   * - ``llr_map``
+     - ``tdm_llr_map``
+     - ``tdm_llr``
+     - one back-mapping row of ``T`` in an LLR lane (``tdm_llr_lane``)
+   * - ``llr_error``
+     - ``tdm_llr_error``
+     - ``tdm_llr``
+     - one error row of ``R`` in an LLR lane
+   * - ``llr_sum``
+     - ``tdm_llr_sum``
+     - ``tdm_llr``
+     - the squares and sums of the metric of an LLR lane
+   * - ``llr_gain``
+     - ``tdm_llr_gain``
+     - ``tdm_llr``
+     - one gain lane of the soft output (``tdm_llr_soft``)
 
 The sub-units below are past the limit at their default parameters. Their widths and their row and lane
-counts come from the package (``MAX_LAYERS``, ``NUM_ANT``), and every one of them but those of ``tdm_llr``
-is an array of identical lanes. Each lane is a module of its own at the full operand widths of its
+counts come from the package (``MAX_LAYERS``, ``NUM_ANT``), and every one of them is an array of identical
+lanes or rows. Each lane is a module of its own at the full operand widths of its
 sub-unit, and it is laid out in place of the sub-unit. The two LLL sub-units also hold multipliers outside
 their lanes, so they take a lane count (``LANES``, ``MAX_LAYERS`` by default), and each is laid out at a
 reduced count through a layout top in ``syn/pnr/``. The adder trees of ``tdm_qr_column`` and the slot
@@ -177,18 +193,17 @@ control of ``tdm_search_rotate`` hold no multiplier and are not laid out.
    * - ``tdm_llr_lane``
      - 172,063
      - the ``T`` and ``R`` products and the metric of one LLR lane
-     - not laid out
+     - ``llr_map``, ``llr_error``, ``llr_sum``
    * - ``tdm_llr_soft``
      - 117,051
      - the counter-hypothesis metrics and the gain products of ``tdm_llr`` (two lanes)
-     - not laid out
+     - ``llr_gain``
    * - ``tdm_search_rotate``
      - 149,222
      - the ``Q^H`` rotation of the search front end
      - ``search_rotate_lane``
 
-The LLR unit therefore has no multiplier-bearing sub-unit under the limit, and none of its parts is laid
-out. Its bank (``tdm_llr_bank``, 22,418 cells) holds no multiplier, and it is not laid out either.
+The bank of the LLR unit (``tdm_llr_bank``, 22,418 cells) holds no multiplier, and it is not laid out.
 The cell counts above are those of synthesis of each sub-unit as its own top, with ``syn/tdm_top.sdc``,
 at commit ``37b9503``, before the lanes were split out. The same synthesis of the RTL of commit ``52eb562``
 gives 138,464 cells for ``tdm_qr_column``, whose update now takes the wider projection, 68,697 for
@@ -649,7 +664,8 @@ and ``n_val`` are registers.
 What is not met
 ~~~~~~~~~~~~~~~
 
-* No part of ``tdm_llr`` is laid out.
+* This document gives no figures for the four LLR instances (``llr_map``, ``llr_error``, ``llr_sum`` and
+  ``llr_gain``), which were laid out separately.
 * The logic that follows the unregistered outputs of the LLL lanes and of ``lll_sr`` and ``lll_rot``
   inside ``tdm_lll`` is not laid out, and its delay against the output budget of 333 ps is not measured.
 * Each lane is laid out alone. A signal that drives several lanes in its unit (the projection of the
