@@ -202,8 +202,9 @@ unit. The script fails when a report is missing, when a line cannot be parsed, w
 the parts or a part has no cells, and when the parts do not add up to the totals of the run.
 ``SEARCH_PARTS_THREADS`` sets the threads (3 by default). The target is not part of ``make ci``.
 
-The figures below were measured by ``make synth-search-parts`` at commit ``938f8c1``. The run took 17
-minutes on 3 threads and peaked at 6.6 GB.
+The figures below were measured by ``make synth-search-parts SEARCH_PARTS_THREADS=2`` at commit
+``939f653``. The run took 23 minutes on 2 threads. Its peak memory was not recorded. A first run at the
+same commit was ended by a signal from outside the run after 9 minutes and gave no figures.
 
 .. list-table::
    :header-rows: 1
@@ -218,145 +219,197 @@ minutes on 3 threads and peaked at 6.6 GB.
      - Share of area
    * - ``tdm_search``, unit top
      - 1
-     - 162
+     - 145
      - 12
-     - 19.2
+     - 17.7
      - 0
      - 0.0%
    * - ``tdm_search_fe``, front end
      - 1
-     - 8,310
-     - 2,314
-     - 1,217.5
+     - 5,531
+     - 1,514
+     - 807.0
      - 0
-     - 0.3%
+     - 0.2%
    * - ``tdm_search_fe_bank``, front end banks
      - 1
-     - 31,946
+     - 31,955
      - 10,368
-     - 4,770.0
+     - 4,772.1
      - 0
-     - 1.2%
+     - 1.3%
    * - ``tdm_search_rotate``, rotation
      - 1
-     - 144,778
-     - 23,219
-     - 21,495.7
+     - 144,577
+     - 23,247
+     - 21,484.0
      - 0
-     - 5.5%
+     - 5.7%
    * - ``tdm_search_loader``
      - 1
-     - 1,002
+     - 1,000
      - 205
-     - 131.3
+     - 131.6
      - 0
      - 0.0%
    * - ``tdm_search_backlog``
      - 1
-     - 607
+     - 773
      - 62
-     - 71.6
+     - 85.1
      - 0
      - 0.0%
    * - ``tdm_search_y0_fifo``, y0 side FIFO
      - 1
-     - 2,203
+     - 2,199
      - 606
-     - 3,412.9
+     - 3,413.2
      - 9
      - 0.9%
-   * - ``tdm_search_pipe``, stage input buffers
+   * - ``tdm_search_pipe``, stage input buffers and job table
      - 1
-     - 109,106
-     - 35,958
-     - 17,319.6
+     - 103,169
+     - 33,830
+     - 16,359.4
      - 0
-     - 4.4%
+     - 4.3%
    * - ``tdm_search_stage``, coefficient banks, token start and slot table
      - 16
-     - 166,179
-     - 42,544
-     - 23,827.0
+     - 172,948
+     - 42,592
+     - 24,725.7
      - 0
-     - 6.1%
+     - 6.5%
    * - ``tdm_search_ctx``, context queue
      - 16
-     - 1,338
+     - 1,344
      - 224
-     - 94,237.0
-     - 62
-     - 24.1%
+     - 85,133.5
+     - 56
+     - 22.4%
    * - ``tdm_search_count``, child count
      - 16
-     - 150,766
+     - 148,690
      - 30,554
-     - 22,378.2
+     - 22,107.3
      - 0
-     - 5.7%
+     - 5.8%
    * - ``tdm_search_centre``, centre and interference
      - 16
-     - 219,958
+     - 221,638
      - 47,046
-     - 34,122.1
+     - 34,219.3
      - 0
-     - 8.7%
+     - 9.0%
    * - ``tdm_search_expand``, enumerator
      - 16
-     - 341,254
-     - 93,216
-     - 53,484.7
+     - 343,258
+     - 84,864
+     - 52,133.0
      - 0
      - 13.7%
    * - ``tdm_search_sort8``, sort
      - 16
-     - 125,590
+     - 125,903
      - 34,240
-     - 18,295.3
+     - 18,330.0
      - 0
-     - 4.7%
+     - 4.8%
    * - ``tdm_search_merge``, merge
      - 48
-     - 368,055
+     - 367,423
      - 85,872
-     - 50,755.3
+     - 50,728.1
      - 0
-     - 13.0%
+     - 13.4%
    * - ``tdm_search_gather``, result and parent queues, output register
      - 16
-     - 311,498
-     - 78,912
-     - 46,038.1
+     - 307,259
+     - 77,584
+     - 45,368.7
      - 0
-     - 11.8%
+     - 11.9%
    * - ``tdm_search``, total
      - 1
-     - 1,982,752
-     - 485,352
-     - 391,575.6
-     - 71
+     - 1,977,812
+     - 472,820
+     - 379,815.7
+     - 65
      - 100%
 
 ``tdm_search_select`` holds only the sort and its three merges and has no cells of its own. The testbench
-top adds 356 cells and 25.9 um2. Keeping the parts costs some area, because synthesis cannot optimize
-across their borders. The same run with no part kept (``make synth-search-parts SEARCH_PARTS=``, on the
-same RTL) gives 1,913,938 cells, 481,396 registers and 387,629.3 um2 for the unit, so the table is 3.6%
-high in cells and 1.0% in area. The unit is much smaller than before the pipelining (472,155.5 um2 in
-``make synth`` at commit ``effd637``), mainly because its context queues have since dropped 65 macros
-(98,632 um2).
+top adds 453 cells and 33.3 um2. Keeping the parts costs some area, because synthesis cannot optimize
+across their borders. At commit ``938f8c1`` the same run with no part kept (``make synth-search-parts
+SEARCH_PARTS=``) showed the table of that commit 3.6% high in cells and 1.0% in area. That run was not
+repeated at ``939f653``. The unit is much smaller than before the pipelining (472,155.5 um2 in ``make
+synth`` at commit ``effd637``), mainly because its context queues have since dropped 71 macros.
 
-The 16 stages take 92% of the area, about 22,500 um2 each, and the front end with its banks 7.1%. The
-context queues are the largest part, and almost all of their area is their 62 macros of 64 by 256 bits
-(1,517 um2 each). A queue of 16 tokens uses a quarter of the words of its macros, which makes its width
-and not its depth set the macro count. The sort and the merges come next with 17.6%. Every layer of the
+The 16 stages take 92% of the area, about 21,800 um2 each, and the front end with its banks 8.1%. The
+context queues are the largest part, and almost all of their area is their 56 macros of 64 by 256 bits
+(1,520 um2 each). A queue of 16 tokens uses a quarter of the words of its macros, which makes its width
+and not its depth set the macro count. The sort and the merges come next with 18.2%. Every layer of the
 sorting and merging networks registers its elements of 45 bits, each with a 32-bit metric, and the merges
 alone hold 85,872 registers. The enumerator (13.7%) computes the partial distances and path metrics of
 eight children a cycle over 9 stages. The gather part keeps its result queue of 8 lists in flops (38,912
 registers over the 16 stages), because 8 lists stay below the size at which an array is mapped to a
-macro. Registers make up 36% of the unit's area.
+macro.
 
-The context queue already drops the metrics, the symbols of the stage's own level and below, and the
-targets of its own level and above, which brings its macros from 128 to 62 (see the search document,
-section "Context queue"). Synthesis also removes register bits that nothing reads, such as the candidate
+Two kinds of state that the search does not need were removed after commit ``938f8c1``. The table gives
+the parts that changed against the run at that commit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Part
+     - Registers
+     - Area (um2)
+     - Macros
+   * - ``tdm_search_expand``, enumerator
+     - 93,216 to 84,864
+     - 53,484.7 to 52,133.0
+     - 0
+   * - ``tdm_search_ctx``, context queue
+     - 224
+     - 94,237.0 to 85,133.5
+     - 62 to 56
+   * - ``tdm_search_pipe``, stage input buffers
+     - 35,958 to 33,830
+     - 17,319.6 to 16,359.4
+     - 0
+   * - ``tdm_search_gather``, output register
+     - 78,912 to 77,584
+     - 46,038.1 to 45,368.7
+     - 0
+   * - ``tdm_search_fe``, front end
+     - 2,314 to 1,514
+     - 1,217.5 to 807.0
+     - 0
+   * - ``tdm_search_stage``, job table reads and parent select
+     - 42,544 to 42,592
+     - 23,827.0 to 24,725.7
+     - 0
+   * - ``tdm_search``, total
+     - 485,352 to 472,820
+     - 391,575.6 to 379,815.7
+     - 71 to 65
+
+The enumerator no longer keeps a copy of its parents one cycle late. It loads its parents register one
+cycle after the start instead, which saves 8,352 registers over the 16 stages. The tokens between the
+stages carry the job's sequence number in place of the 87 bits of job fields, and the fields that a later
+part reads are held once in a table of ``tdm_search_pipe`` (see the search document, section "Job
+table"). This takes 6 macros out of the context queues and 3,456 registers out of the stage buffers and
+output registers, the 528 registers of the table included. The front end loses 800 registers, because
+synthesis now removes its registers of the job fields that no later part reads. Each stage gains a
+16-way select of the job table and a second select of its slot table, which adds 898.7 um2 over the 16
+stages. The whole unit is 11,759.9 um2 (3.0%)
+smaller, with 12,532 fewer registers and 6 fewer macros. ``make throughput`` at commit ``939f653`` gives
+the same figures as before the change: 5.782 cycles per vector, 664.3 preprocessing cycles per PRB, no
+tightened RE, and all 39,312 REs bit-exact with the model.
+
+The context queue also drops the metrics, the symbols of the stage's own level and below, and the targets
+of its own level and above, which brings its macros from 128 to 56 (see the search document, section
+"Context queue"). Synthesis also removes register bits that nothing reads, such as the candidate
 position of every element in the result queue and the coefficients left of a stage's own row. The depth
 of the context queue (16 tokens) and of the y0 FIFO (256 words) must stay, for the reasons in the search
 document, section "Queue depths". With 128 words in the y0 FIFO the front end stalls and the job misses
