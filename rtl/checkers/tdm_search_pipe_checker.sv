@@ -21,7 +21,8 @@ module tdm_search_pipe_checker #(
 
   import tdm_pkg::*;
 
-  localparam int unsigned ID_W = SEQ_W + PRB_W + RE_IDX_W + 5;
+  localparam int unsigned KEPT_W = TAG_W + LAYER_W + MOD_W * MAX_LAYERS + M_W + 1;
+  localparam int unsigned ID_W = KEPT_W + SEQ_W + PRB_W + RE_IDX_W + 5;
   localparam int unsigned HELD_W = 10;
 
   logic push;
@@ -34,12 +35,16 @@ module tdm_search_pipe_checker #(
 
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
-  assign in_id = {in_tok.job.seq, in_tok.prb, in_tok.re_idx, in_tok.flags.first_of_prb,
-                  in_tok.flags.last_of_prb, in_tok.flags.last_of_job, in_tok.flags.marker,
-                  in_tok.flags.bank};
-  assign out_id = {out_tok.job.seq, out_tok.prb, out_tok.re_idx, out_tok.flags.first_of_prb,
-                   out_tok.flags.last_of_prb, out_tok.flags.last_of_job, out_tok.flags.marker,
-                   out_tok.flags.bank};
+
+  // Identify a token with the job fields that the job table gives back at the output
+  assign in_id = {in_tok.job.tag, in_tok.job.layers, in_tok.job.mods, in_tok.job.m,
+                  in_tok.job.adaptive_en, in_tok.job.seq, in_tok.prb, in_tok.re_idx,
+                  in_tok.flags.first_of_prb, in_tok.flags.last_of_prb, in_tok.flags.last_of_job,
+                  in_tok.flags.marker, in_tok.flags.bank};
+  assign out_id = {out_tok.job.tag, out_tok.job.layers, out_tok.job.mods, out_tok.job.m,
+                   out_tok.job.adaptive_en, out_tok.job.seq, out_tok.prb, out_tok.re_idx,
+                   out_tok.flags.first_of_prb, out_tok.flags.last_of_prb, out_tok.flags.last_of_job,
+                   out_tok.flags.marker, out_tok.flags.bank};
   assign out_work = !out_tok.flags.erased && !out_tok.flags.marker && out_tok.job.layers != '0;
   assign m_limit = (out_tok.job.m > M_W'(M_MAX)) ? M_W'(M_MAX) : out_tok.job.m;
 
