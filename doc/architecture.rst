@@ -123,8 +123,8 @@ describes its organization.
 Search stage
 ~~~~~~~~~~~~
 
-A stage receives one RE token: the RE's job parameters and flags, up to ``M`` survivors
-(path metric and decided symbols) and the reduced received vector. It computes every
+A stage receives one RE token: the job's sequence number and the RE's flags, up to ``M``
+survivors (path metric and decided symbols) and the reduced received vector. It computes every
 survivor's centre from the interference of the decided levels, gives each survivor a
 child count (all ``P`` children with fixed expansion, or the adaptive count of the
 reference thesis, section 4.4.1, multiplied out so that no divide is left), and
@@ -164,8 +164,11 @@ loader restart their bank pointers at 0. Work still in flight belongs to ended j
 passes without a bank.
 
 Job parameters (layers, modulations, ``M``, ``C``, delta, cap, LLR scale and the job's
-sequence number) travel with every PRB and RE token from tdm_ingest, so units never look
-up the queue, and an erased RE can be sized without any state.
+sequence number) travel with every PRB and RE token from tdm_ingest to the search front end,
+so units never look up the queue, and an erased RE can be sized without any state. Between
+the search stages a token carries the sequence number alone. The stages read the job fields
+from a table of the search pipeline that every entering token writes, and the pipeline
+restores the fields that tdm_llr and tdm_out read.
 
 Ordering and flow control
 -------------------------

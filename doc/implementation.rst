@@ -204,7 +204,7 @@ the parts or a part has no cells, and when the parts do not add up to the totals
 
 The figures below were measured by ``make synth-search-parts SEARCH_PARTS_THREADS=2`` at commit
 ``939f653``. The run took 23 minutes on 2 threads. Its peak memory was not recorded. A first run at the
-same commit was ended by a signal from outside the run after 9 minutes and gave no figures.
+same commit was stopped by mistake after 16 minutes and gave no figures.
 
 .. list-table::
    :header-rows: 1

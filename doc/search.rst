@@ -62,7 +62,7 @@ Token fields
    * - field
      - value
    * - ``job``, ``prb``, ``re_idx``
-     - from the RE record
+     - from the RE record. Of ``job`` only ``seq`` crosses the stages (section "Job table")
    * - ``flags.no_state``
      - the RE record's ``no_state``, or the job has ``ctl.ended`` set
    * - ``flags.erased``
@@ -391,16 +391,24 @@ holds one entry per sequence number with the job fields that a later part reads:
    * - ``tag``
      - ``tdm_out`` and the watchdog event of ``tdm_search``
 
-Every token that enters the pipeline writes its job's entry, and the output restores the
-fields from it, so ``tdm_llr`` receives the same token as before. The other job fields
-(``first_prb``, ``prb_count``, ``delta``, ``c``, ``lll_en``, ``swap_cap`` and ``llr_scale``)
-are not kept and leave the pipeline as zero. The token carries ``c_eff`` instead of ``c``.
+Every token writes its job's entry when ``tok_i`` takes it, and the output restores the
+fields from the entry, so ``tdm_llr`` receives the same token as before. The token reaches
+stage 15 through the register of its elastic buffer, so the entry is written at least one
+cycle before any stage reads it for that token, and no bypass is needed. When a later job
+reuses a sequence number, its first token overwrites the entry as it enters, and by then no
+token of the earlier job is inside (see below). The other job fields (``first_prb``,
+``prb_count``, ``delta``, ``c``, ``lll_en``, ``swap_cap`` and ``llr_scale``) are not kept
+and leave the pipeline as zero. The token carries ``c_eff`` instead of ``c``.
 
 An entry holds while any token of its job is inside. A sequence number is given to a new job
 only after the completion record of the old one has been written (interface document, section
 "Descriptor and push"), and ``tdm_out`` writes that record with the job's last token. The tokens
 of a job ended by an abort also leave ahead of its record, so the rule holds after an abort as
-well. The pipeline checker asserts it (``a_seq_kept``).
+well. A job removed by a flush gets its record from ``tdm_ctl`` at once, but it has no token,
+because ``tdm_ingest`` takes the job of an RE only from the jobs that the channel side has
+started, and a started job has left the queue (see the ingest document). The pipeline
+checker asserts that a sequence number keeps its job while any of its tokens is inside
+(``a_seq_kept``) and that every token leaves with the job fields that it entered with.
 
 Context queue
 ~~~~~~~~~~~~~
