@@ -632,12 +632,15 @@ hit they inject, header and data words alike. The first PRB of each of five jobs
 different header word, so that every event must name the new job while the loader still
 holds the previous entry's header.
 
-``dv/unit/stages`` runs the stage pipeline against the model's search, including erased
-REs that wait for late banks and an abort with REs in the stages. The saturation test loads
-banks with a tiny diagonal, diagonals far above their reciprocals and reciprocal exponents
-past both shift limits. It counts in the model every saturation and clamp of the stages
-(``b``, the shift, the centre, the child symbol, the error and the metric, each way where it
-has two) and fails unless each one is met before it checks the lists. The ``bank_tag`` test
-runs a small pipeline and ``tdm_llr`` with a token of the loaded PRB, which must pass, and
-with a token of another PRB, which must fire the tag assertions of the stages and of
-``tdm_llr``.
+``dv/unit/stages`` runs the stage pipeline against the model's search, including erased REs
+that wait for late banks and an abort with REs in the stages. Every PRB has a job of its
+own, and the source gives a sequence number to a new job only after the tokens of its last
+job have left, as the job queue does. Each output token must carry the job fields of its
+input token, with the fields that the pipeline does not keep at zero. The saturation test
+loads banks with a tiny diagonal, diagonals far above their reciprocals and reciprocal
+exponents past both shift limits. It counts in the model every saturation and clamp of the
+stages (``b``, the shift, the centre, the child symbol, the error and the metric, each way
+where it has two) and fails unless each one is met before it checks the lists. The
+``bank_tag`` test runs a small pipeline and ``tdm_llr`` with a token of the loaded PRB,
+which must pass, and with a token of another PRB, which must fire the tag assertions of the
+stages and of ``tdm_llr``.
