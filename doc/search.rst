@@ -62,7 +62,7 @@ Token fields
    * - field
      - value
    * - ``job``, ``prb``, ``re_idx``
-     - from the RE record
+     - from the RE record. Of ``job`` only ``seq`` crosses the stages (section "Job table")
    * - ``flags.no_state``
      - the RE record's ``no_state``, or the job has ``ctl.ended`` set
    * - ``flags.erased``
@@ -403,16 +403,24 @@ holds one entry per sequence number with the job fields that a later part reads:
    * - ``tag``
      - ``tdm_out`` and the watchdog event of ``tdm_search``
 
-Every token that enters the pipeline writes its job's entry, and the output restores the
-fields from it, so ``tdm_llr`` receives the same token as before. The other job fields
-(``first_prb``, ``prb_count``, ``delta``, ``c``, ``lll_en``, ``swap_cap`` and ``llr_scale``)
-are not kept and leave the pipeline as zero. The token carries ``c_eff`` instead of ``c``.
+Every token writes its job's entry when ``tok_i`` takes it, and the output restores the
+fields from the entry, so ``tdm_llr`` receives the same token as before. The token reaches
+stage 15 through the register of its elastic buffer, so the entry is written at least one
+cycle before any stage reads it for that token, and no bypass is needed. When a later job
+reuses a sequence number, its first token overwrites the entry as it enters, and by then no
+token of the earlier job is inside (see below). The other job fields (``first_prb``,
+``prb_count``, ``delta``, ``c``, ``lll_en``, ``swap_cap`` and ``llr_scale``) are not kept
+and leave the pipeline as zero. The token carries ``c_eff`` instead of ``c``.
 
 An entry holds while any token of its job is inside. A sequence number is given to a new job
 only after the completion record of the old one has been written (interface document, section
 "Descriptor and push"), and ``tdm_out`` writes that record with the job's last token. The tokens
 of a job ended by an abort also leave ahead of its record, so the rule holds after an abort as
-well. The pipeline checker asserts it (``a_seq_kept``).
+well. A job removed by a flush gets its record from ``tdm_ctl`` at once, but it has no token,
+because ``tdm_ingest`` takes the job of an RE only from the jobs that the channel side has
+started, and a started job has left the queue (see the ingest document). The pipeline
+checker asserts that a sequence number keeps its job while any of its tokens is inside
+(``a_seq_kept``) and that every token leaves with the job fields that it entered with.
 
 Context queue
 ~~~~~~~~~~~~~
@@ -668,12 +676,15 @@ hit they inject, header and data words alike. The first PRB of each of five jobs
 different header word, so that every event must name the new job while the loader still
 holds the previous entry's header.
 
-``dv/unit/stages`` runs the stage pipeline against the model's search, including erased
-REs that wait for late banks and an abort with REs in the stages. The saturation test loads
-banks with a tiny diagonal, diagonals far above their reciprocals and reciprocal exponents
-past both shift limits. It counts in the model every saturation and clamp of the stages
-(``b``, the shift, the centre, the child symbol, the error and the metric, each way where it
-has two) and fails unless each one is met before it checks the lists. The ``bank_tag`` test
-runs a small pipeline and ``tdm_llr`` with a token of the loaded PRB, which must pass, and
-with a token of another PRB, which must fire the tag assertions of the stages and of
-``tdm_llr``.
+``dv/unit/stages`` runs the stage pipeline against the model's search, including erased REs
+that wait for late banks and an abort with REs in the stages. Every PRB has a job of its
+own, and the source gives a sequence number to a new job only after the tokens of its last
+job have left, as the job queue does. Each output token must carry the job fields of its
+input token, with the fields that the pipeline does not keep at zero. The saturation test
+loads banks with a tiny diagonal, diagonals far above their reciprocals and reciprocal
+exponents past both shift limits. It counts in the model every saturation and clamp of the
+stages (``b``, the shift, the centre, the child symbol, the error and the metric, each way
+where it has two) and fails unless each one is met before it checks the lists. The
+``bank_tag`` test runs a small pipeline and ``tdm_llr`` with a token of the loaded PRB,
+which must pass, and with a token of another PRB, which must fire the tag assertions of the
+stages and of ``tdm_llr``.
