@@ -949,12 +949,20 @@ word failed.
 
 When a header word fails its check in the RAM and in the copy, or passes in both but the
 two differ, the header cannot be trusted, and the PRB is erased instead. Its REs carry flag
-8 with flags 5 and 6 clear, and flag 7 only when the PRB had already been recomputed. Each
-of them leaves once. The job and PRB of such a PRB
-are taken from the order in which PRBs reach the search, never from the entry, so no pattern
-of errors in an entry can hold up its REs. Its log entry is written when the first RE of the
-PRB reaches the search. Parity is kept per word, so you cannot detect an even number of
-flips that is the same in a header word and in its copy.
+8 with flags 5 and 6 clear, and with flag 7 only when a recompute of the PRB itself had
+already been requested, so never for a PRB replayed behind another PRB's recompute. Each of
+them leaves once. The job and PRB of such a PRB are taken from the order in which PRBs reach
+the search, never from the entry, so an unreadable header cannot hold up its REs. Its log
+entry is written when the first RE of the PRB reaches the search, and none is written when
+the job is aborted before that. A header word that passes in the RAM and fails only in its
+copy is read from the RAM, and it raises no event.
+
+Parity is kept per word, so some patterns of three or more flips in one header word are
+taken for a single error. An even number of flips that is the same in the RAM word and in
+its copy is not detected. One flip in the RAM word with two in the copy is repaired from the
+wrong copy, and two flips in the RAM word with one in the copy read as a good word. When that word names another
+PRB, its REs wait until you abort the job, and when it holds another channel entry, the PRB
+is recomputed from another PRB's channel. The known issues list gives these cases.
 
 A PRB is also erased after a recompute (flags 7 and 8) when the cap of 16 swaps ended its
 loop below ``swap_cap`` and part of the search had already been loaded with the first

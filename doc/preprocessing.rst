@@ -403,7 +403,8 @@ their own parity, written by the same writes as the RAM. A header word read from
 with a parity error is replaced by its copy when the copy passes its own check. The copy
 always holds the true parity, so an injected flip reaches the RAM word only. A header word
 that passes in the RAM and in the copy but differs from it is reported with ``perr`` and
-is not repaired, because one of the two holds an even number of flips.
+is not repaired, because one of the two holds an even number of flips. A header word that
+passes in the RAM and fails in the copy is returned from the RAM with ``perr`` low.
 
 Write port
 ~~~~~~~~~~
@@ -473,7 +474,8 @@ after it, so no entry of an ended job reaches the reader.
 Parity injection
 ~~~~~~~~~~~~~~~~
 
-A cycle with ``ctl.inject[0]`` high requests a parity flip. The next word written, in
+tdm_ctl drives bit 0 of the buffer's own ``ctl.inject`` from bit 2 of ``INJECT``. A cycle
+with that bit high requests a parity flip. The next word written, in
 that cycle or later, is stored with inverted parity, and the request is then cleared.
 The buffer raises no event itself. The reader sees ``perr`` and raises
 ``EV_PARITY_STATE``. A flipped header word therefore reads as repaired. ``busy`` is high while an entry is taken or being written.

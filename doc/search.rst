@@ -111,10 +111,12 @@ the last word.
 When every consumer holds its part, the loader pops the entry and sends its ``chan_entry``
 on ``chan_free_o``, or the PRB's ``{seq, prb}`` with ``by_name`` set when the header could
 not be read (see "Parity recovery"). A PRB whose header has ``flags.erased`` set gets its
-banks set valid with ``set_erase`` and no words. With every ``set_valid`` the loader gives the PRB's
-``{seq, prb}`` on ``set_tag`` (``load_tag`` for the stages), and the consumer keeps it with
-the bank. The load of ``tdm_llr`` also carries ``set_recomputed``, which is high when the PRB
-has had a parity hit, and ``tdm_llr`` keeps it with the bank in the same way.
+banks set valid with ``set_erase`` and no words. With every ``set_valid`` the loader gives
+the PRB's ``{seq, prb}`` on ``set_tag`` (``load_tag`` for the stages), and the consumer keeps
+it with the bank. The load of ``tdm_llr`` also carries ``set_recomputed``, which is high when
+the loader has requested a recompute of the entry, and ``tdm_llr`` keeps it with the bank in
+the same way. A PRB whose header cannot be read on the first pass therefore gets no
+``recomputed`` flag, even when it was replayed behind the recompute of another PRB.
 
 Bank rules
 ~~~~~~~~~~
@@ -213,8 +215,7 @@ as on a second hit, from the consumer being loaded on. An entry whose job has en
 instead, provided that header word 4, which holds ``job.seq``, was read intact.
 
 No field of such a header is used to name the PRB, because the errors could have changed
-any of them. The
-PRB is named from the order of the work instead. Entries reach the loader in PRB order, and
+any of them. The PRB is named from the order of the work instead. Entries reach the loader in PRB order, and
 the REs of every PRB that has state reach the front end in the same order, so the first RE
 with state that meets the erased context at the head of the front end belongs to it. The
 loader allocates the context as unnamed and erased, with the ``erased`` PRB flag alone, and
@@ -223,12 +224,27 @@ loader takes them with ``job.tag`` for the banks of the later consumers, for
 ``EV_PARITY_STATE`` and for the release of the channel entry. The release carries the PRB's
 ``{seq, prb}`` with ``by_name`` set, and ``tdm_ingest`` frees the live channel entry of that
 name. Every RE of the PRB then leaves once, erased, and the next entry is loaded as usual.
+When the job is aborted before the PRB is named, the entry is abandoned and no event is
+reported for it.
+
+A header can also become untrusted on a later read of an entry that already has its context,
+after a recompute requested for a hit on a data word. The context then keeps the name that it
+was given, and the loader erases the PRB from the consumer whose load resumes, as on a second
+hit. The channel entry is released by the number read with the first header, and the tokens
+that have already passed the front end keep the flags of that header. A parity error in the
+header words that ``tdm_llr`` loads is handled as a hit on a data word.
 
 The rule relies on every entry in the buffer belonging to a live PRB. An abort frees every
 entry, and ``tdm_state_buf`` refuses the commit of an entry whose writes began before the
-abort, so no entry of an ended job can reach the loader afterwards. Parity is kept per word,
-so an even number of flips that is the same in a header word and in its copy cannot be
-detected, and that header is used as it reads.
+abort, so no entry of an ended job can reach the loader afterwards. The loader's rules for an
+entry of an ended job therefore never act in the block. They are kept, and the unit
+testbench exercises them by driving ``ended`` directly.
+
+Parity is kept per word, so the order names only a header that the buffer reports as
+untrusted. An even number of flips that is the same in a header word and in its copy is not
+detected. One flip in the RAM word with two in the copy is repaired from the wrong copy, and
+two flips in the RAM word with one in the copy read as a good RAM word. In these cases the
+word is used as it reads, with its name and channel entry.
 
 Backlog watermark
 ~~~~~~~~~~~~~~~~~
