@@ -92,8 +92,9 @@ class BufferBench(Bench):
                     cell = dut.u_buf.u_ram.g_model.storage[(slot << SADDR_BITS) + word]
                     cell.value = int(cell.value) ^ ram_mask
                     copy_flips |= copy_mask << ((slot * HDR_WORDS + word) * WORD_BITS)
-                copy = dut.u_buf.header_copy
-                copy.value = int(copy.value) ^ copy_flips
+                if copy_flips:
+                    copy = dut.u_buf.header_copy
+                    copy.value = xor_known(copy.value, copy_flips)
                 self.flipped.append(corrupt)
 
         # Start the redo of the head entry, or the next new entry while there is room
@@ -124,6 +125,13 @@ class BufferBench(Bench):
             else:
                 dut.wr_valid.value = 0
                 dut.wr_commit.value = 1
+
+
+def xor_known(value, mask):
+    """XOR mask into a vector whose unwritten entries still read as X, which are left as
+    zeros, because the flops of an entry that was never written are never read."""
+    bits = str(value).lower().replace("x", "0").replace("z", "0")
+    return int(bits, 2) ^ mask
 
 
 def info_of(words):
