@@ -14,7 +14,11 @@ followed by a colon and the reason, as a bullet at the start of a line::
 
     * ``qr_basic.test_rank_deficient``: the pivot floor is not applied yet
 
-There are no failing tests.
+* ``search_fe_header_mixed``: three flips split between a state header word and its flop copy
+  (one and two, or two and one) pass as a repaired or good word, so the PRB is named or its
+  channel entry taken from the corrupted word
+* ``top_header_mixed``: the same split flips at the top level hold the PRB's REs until an abort,
+  or recompute the PRB from another PRB's channel
 
 Failing on Verilator only
 ~~~~~~~~~~~~~~~~~~~~~~~~~
