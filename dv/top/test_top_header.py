@@ -15,7 +15,6 @@ HEADER_WORDS = 5
 WORD_BITS = 37
 DATA_BITS = 36
 ENTRY_SHIFT = 9
-ENTRIES = 4
 
 # Give up on a job that is not idle this long after its data, then abort it
 HANG_LIMIT = 10000
