@@ -62,7 +62,7 @@ Token fields
    * - field
      - value
    * - ``job``, ``prb``, ``re_idx``
-     - from the RE record
+     - from the RE record. Of ``job`` only ``seq`` crosses the stages (section "Job table")
    * - ``flags.no_state``
      - the RE record's ``no_state``, or the job has ``ctl.ended`` set
    * - ``flags.erased``
@@ -111,10 +111,12 @@ the last word.
 When every consumer holds its part, the loader pops the entry and sends its ``chan_entry``
 on ``chan_free_o``, or the PRB's ``{seq, prb}`` with ``by_name`` set when the header could
 not be read (see "Parity recovery"). A PRB whose header has ``flags.erased`` set gets its
-banks set valid with ``set_erase`` and no words. With every ``set_valid`` the loader gives the PRB's
-``{seq, prb}`` on ``set_tag`` (``load_tag`` for the stages), and the consumer keeps it with
-the bank. The load of ``tdm_llr`` also carries ``set_recomputed``, which is high when the PRB
-has had a parity hit, and ``tdm_llr`` keeps it with the bank in the same way.
+banks set valid with ``set_erase`` and no words. With every ``set_valid`` the loader gives
+the PRB's ``{seq, prb}`` on ``set_tag`` (``load_tag`` for the stages), and the consumer keeps
+it with the bank. The load of ``tdm_llr`` also carries ``set_recomputed``, which is high when
+the loader has requested a recompute of the entry, and ``tdm_llr`` keeps it with the bank in
+the same way. A PRB whose header cannot be read on the first pass therefore gets no
+``recomputed`` flag, even when it was replayed behind the recompute of another PRB.
 
 Bank rules
 ~~~~~~~~~~
@@ -213,8 +215,7 @@ as on a second hit, from the consumer being loaded on. An entry whose job has en
 instead, provided that header word 4, which holds ``job.seq``, was read intact.
 
 No field of such a header is used to name the PRB, because the errors could have changed
-any of them. The
-PRB is named from the order of the work instead. Entries reach the loader in PRB order, and
+any of them. The PRB is named from the order of the work instead. Entries reach the loader in PRB order, and
 the REs of every PRB that has state reach the front end in the same order, so the first RE
 with state that meets the erased context at the head of the front end belongs to it. The
 loader allocates the context as unnamed and erased, with the ``erased`` PRB flag alone, and
@@ -223,12 +224,27 @@ loader takes them with ``job.tag`` for the banks of the later consumers, for
 ``EV_PARITY_STATE`` and for the release of the channel entry. The release carries the PRB's
 ``{seq, prb}`` with ``by_name`` set, and ``tdm_ingest`` frees the live channel entry of that
 name. Every RE of the PRB then leaves once, erased, and the next entry is loaded as usual.
+When the job is aborted before the PRB is named, the entry is abandoned and no event is
+reported for it.
+
+A header can also become untrusted on a later read of an entry that already has its context,
+after a recompute requested for a hit on a data word. The context then keeps the name that it
+was given, and the loader erases the PRB from the consumer whose load resumes, as on a second
+hit. The channel entry is released by the number read with the first header, and the tokens
+that have already passed the front end keep the flags of that header. A parity error in the
+header words that ``tdm_llr`` loads is handled as a hit on a data word.
 
 The rule relies on every entry in the buffer belonging to a live PRB. An abort frees every
 entry, and ``tdm_state_buf`` refuses the commit of an entry whose writes began before the
-abort, so no entry of an ended job can reach the loader afterwards. Parity is kept per word,
-so an even number of flips that is the same in a header word and in its copy cannot be
-detected, and that header is used as it reads.
+abort, so no entry of an ended job can reach the loader afterwards. The loader's rules for an
+entry of an ended job therefore never act in the block. They are kept, and the unit
+testbench exercises them by driving ``ended`` directly.
+
+Parity is kept per word, so the order names only a header that the buffer reports as
+untrusted. An even number of flips that is the same in a header word and in its copy is not
+detected. One flip in the RAM word with two in the copy is repaired from the wrong copy, and
+two flips in the RAM word with one in the copy read as a good RAM word. In these cases the
+word is used as it reads, with its name and channel entry.
 
 Backlog watermark
 ~~~~~~~~~~~~~~~~~
@@ -403,16 +419,24 @@ holds one entry per sequence number with the job fields that a later part reads:
    * - ``tag``
      - ``tdm_out`` and the watchdog event of ``tdm_search``
 
-Every token that enters the pipeline writes its job's entry, and the output restores the
-fields from it, so ``tdm_llr`` receives the same token as before. The other job fields
-(``first_prb``, ``prb_count``, ``delta``, ``c``, ``lll_en``, ``swap_cap`` and ``llr_scale``)
-are not kept and leave the pipeline as zero. The token carries ``c_eff`` instead of ``c``.
+Every token writes its job's entry when ``tok_i`` takes it, and the output restores the
+fields from the entry, so ``tdm_llr`` receives the same token as before. The token reaches
+stage 15 through the register of its elastic buffer, so the entry is written at least one
+cycle before any stage reads it for that token, and no bypass is needed. When a later job
+reuses a sequence number, its first token overwrites the entry as it enters, and by then no
+token of the earlier job is inside (see below). The other job fields (``first_prb``,
+``prb_count``, ``delta``, ``c``, ``lll_en``, ``swap_cap`` and ``llr_scale``) are not kept
+and leave the pipeline as zero. The token carries ``c_eff`` instead of ``c``.
 
 An entry holds while any token of its job is inside. A sequence number is given to a new job
 only after the completion record of the old one has been written (interface document, section
 "Descriptor and push"), and ``tdm_out`` writes that record with the job's last token. The tokens
 of a job ended by an abort also leave ahead of its record, so the rule holds after an abort as
-well. The pipeline checker asserts it (``a_seq_kept``).
+well. A job removed by a flush gets its record from ``tdm_ctl`` at once, but it has no token,
+because ``tdm_ingest`` takes the job of an RE only from the jobs that the channel side has
+started, and a started job has left the queue (see the ingest document). The pipeline
+checker asserts that a sequence number keeps its job while any of its tokens is inside
+(``a_seq_kept``) and that every token leaves with the job fields that it entered with.
 
 Context queue
 ~~~~~~~~~~~~~
@@ -668,12 +692,15 @@ hit they inject, header and data words alike. The first PRB of each of five jobs
 different header word, so that every event must name the new job while the loader still
 holds the previous entry's header.
 
-``dv/unit/stages`` runs the stage pipeline against the model's search, including erased
-REs that wait for late banks and an abort with REs in the stages. The saturation test loads
-banks with a tiny diagonal, diagonals far above their reciprocals and reciprocal exponents
-past both shift limits. It counts in the model every saturation and clamp of the stages
-(``b``, the shift, the centre, the child symbol, the error and the metric, each way where it
-has two) and fails unless each one is met before it checks the lists. The ``bank_tag`` test
-runs a small pipeline and ``tdm_llr`` with a token of the loaded PRB, which must pass, and
-with a token of another PRB, which must fire the tag assertions of the stages and of
-``tdm_llr``.
+``dv/unit/stages`` runs the stage pipeline against the model's search, including erased REs
+that wait for late banks and an abort with REs in the stages. Every PRB has a job of its
+own, and the source gives a sequence number to a new job only after the tokens of its last
+job have left, as the job queue does. Each output token must carry the job fields of its
+input token, with the fields that the pipeline does not keep at zero. The saturation test
+loads banks with a tiny diagonal, diagonals far above their reciprocals and reciprocal
+exponents past both shift limits. It counts in the model every saturation and clamp of the
+stages (``b``, the shift, the centre, the child symbol, the error and the metric, each way
+where it has two) and fails unless each one is met before it checks the lists. The
+``bank_tag`` test runs a small pipeline and ``tdm_llr`` with a token of the loaded PRB,
+which must pass, and with a token of another PRB, which must fire the tag assertions of the
+stages and of ``tdm_llr``.
