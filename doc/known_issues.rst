@@ -19,6 +19,9 @@ followed by a colon and the reason, as a bullet at the start of a line::
   channel entry taken from the corrupted word
 * ``top_header_mixed``: the same split flips at the top level hold the PRB's REs until an abort,
   or recompute the PRB from another PRB's channel
+* ``top_parity_two_entries``: two repairable state parity hits on consecutive entries, with the
+  state buffer full at the throughput point, add more than the specification's 2,000 cycles to
+  the time to idle, counted together
 
 Failing on Verilator only
 ~~~~~~~~~~~~~~~~~~~~~~~~~
