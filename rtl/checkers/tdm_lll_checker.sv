@@ -30,7 +30,10 @@ module tdm_lll_checker
   input logic                                        keep,
   input logic                                        engine_keep,
   input logic                                        held_valid,
-  input logic                                        writer_busy
+  input logic                                        held_redo,
+  input logic                                        writer_busy,
+  input logic                                        writer_waiting,
+  input logic                                        writer_ended
 );
 
   localparam logic signed [VAL_W-1:0] VAL_MAX = {1'b0, {(VAL_W - 1){1'b1}}};
@@ -149,10 +152,17 @@ module tdm_lll_checker
     result_take && !reduced |-> !core_capped && !core_overflow)
   else $error("flagged a PRB that was not reduced");
 
-  // Entry words are held until taken, except that a flush withdraws them
+  // Entry words are held until taken, except that a flush withdraws them, and so does the end
+  // of the job of a redo entry
   a_wr_held : assert property (@(posedge clk) disable iff (!rst_n)
-    wr_valid && !wr_ready && !flush |=> wr_valid && $stable({wr_addr, wr_data, wr_commit, wr_redo, wr_drop}))
+    wr_valid && !wr_ready && !flush && !(wr_redo && writer_ended)
+    |=> wr_valid && $stable({wr_addr, wr_data, wr_commit, wr_redo, wr_drop}))
   else $error("entry word withdrawn or changed while stalled");
+
+  a_redo_ended : assert property (@(posedge clk) disable iff (!rst_n)
+    writer_busy && wr_redo && writer_ended && !wr_drop && !(wr_valid && wr_ready && wr_commit)
+    |=> wr_drop && !wr_valid)
+  else $error("redo entry of an ended job not dropped without a word");
 
   a_wr_known : assert property (@(posedge clk) disable iff (!rst_n)
     !$isunknown(wr_valid) && !$isunknown(wr_ready) && !$isunknown(wr_drop)
@@ -192,6 +202,15 @@ module tdm_lll_checker
     !$isunknown(qr_valid))
   else $error("qr_i valid is unknown");
 
+  // A redo entry waits for its reduced words only while its PRB is held, and takes them there
+  a_wait_held : assert property (@(posedge clk) disable iff (!rst_n)
+    writer_waiting |-> held_valid && held_redo && !wr_valid)
+  else $error("redo entry waits without its PRB");
+
+  a_redo_split : assert property (@(posedge clk) disable iff (!rst_n)
+    result_take && held_redo |-> writer_waiting)
+  else $error("redo result taken before the words that the reduction leaves alone");
+
   // Commit only with the last word
   a_commit_last : assert property (@(posedge clk) disable iff (!rst_n)
     wr_valid && wr_commit |-> wr_addr == SADDR_W'(STATE_WORDS - 1) && !wr_drop)
@@ -227,5 +246,8 @@ bind tdm_lll tdm_lll_checker u_lll_checker (
   .keep          (writer_keep),
   .engine_keep   (engine_keep),
   .held_valid    (held_valid),
-  .writer_busy   (!writer_idle)
+  .held_redo     (held.info.recompute),
+  .writer_busy   (!writer_idle),
+  .writer_waiting (writer_waiting),
+  .writer_ended  (writer_ended)
 );

@@ -57,6 +57,14 @@ module tdm_lll
 
   // Writer
   logic writer_idle;
+  logic writer_waiting;
+  logic writer_preload;
+  logic preloaded;
+  logic writer_free;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic writer_ended;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic writer_committed;
   logic writer_commit_now;
   logic writer_keep;
@@ -120,7 +128,24 @@ module tdm_lll
   end
 
   assign core_abandon = (pre.flush && !engine_keep) || (held_valid && held_dead) || engine_requeue;
-  assign result_take = held_valid && core_done && writer_idle && !held_dead && !pre.flush;
+  assign result_take = held_valid && core_done && writer_free && !held_dead && !pre.flush;
+
+  // Send the words of a redo entry that the reduction leaves alone while the engine reduces it,
+  // because the head entry holds up the front end until the redo commits. The reduced words
+  // follow once the result is taken.
+  assign writer_preload = held_valid && held.info.recompute && !preloaded && writer_idle
+                       && !held_dead && !pre.flush;
+  assign writer_free = held.info.recompute ? writer_waiting : writer_idle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      preloaded <= 1'b0;
+    end else if (in_start || result_take || core_abandon) begin
+      preloaded <= 1'b0;
+    end else if (writer_preload) begin
+      preloaded <= 1'b1;
+    end
+  end
 
   tdm_lll_core u_core (
     .clk            (clk),
@@ -168,6 +193,7 @@ module tdm_lll
     .clk        (clk),
     .rst_n      (rst_n),
     .load       (result_take),
+    .preload    (writer_preload),
     .hdr_in     (out_hdr),
     .erased_in  (held.info.flags.erased),
     .redo_in    (held.info.recompute),
@@ -184,6 +210,8 @@ module tdm_lll
     .ended      (ctl.ended),
     .flush      (pre.flush),
     .idle       (writer_idle),
+    .waiting    (writer_waiting),
+    .ended_entry (writer_ended),
     .committed  (writer_committed),
     .commit_now (writer_commit_now),
     .keep       (writer_keep),

@@ -7,6 +7,7 @@ module tdm_lll_writer
   input  logic                                          rst_n,
 
   input  logic                                          load,
+  input  logic                                          preload,
   input  tdm_state_hdr_t                                hdr_in,
   input  logic                                          erased_in,
   input  logic                                          redo_in,
@@ -24,6 +25,8 @@ module tdm_lll_writer
   input  logic                                          flush,
 
   output logic                                          idle,
+  output logic                                          waiting,
+  output logic                                          ended_entry,
   output logic                                          committed,
   output logic                                          commit_now,
   output logic                                          keep,
@@ -42,6 +45,7 @@ module tdm_lll_writer
   localparam int unsigned GROUP_W = SADDR_W - 3;
   localparam int unsigned HDR_PAD = HDR_WORDS * SWORD_W;
   localparam logic [SADDR_W-1:0] LAST_ADDR = SADDR_W'(STATE_WORDS - 1);
+  localparam logic [SADDR_W-1:0] LAST_EARLY_ADDR = SADDR_W'(SA_REG + 7);
 
   // The recompute cap flag is kept in the first header bit above tdm_state_hdr_t, which the
   // header copy of the state buffer also protects
@@ -49,7 +53,8 @@ module tdm_lll_writer
 
   typedef enum logic [1:0] {
     WS_IDLE,
-    WS_SEND
+    WS_SEND,
+    WS_WAIT
   } wstate_e;
 
   wstate_e state;
@@ -62,6 +67,13 @@ module tdm_lll_writer
   logic transferred;
   logic advance;
   logic [SWORD_W-1:0] next_word;
+
+  // Split redo entry: the early pass sends the words that the reduction does not change
+  logic early;
+  logic late;
+  logic last_early;
+  logic [SADDR_W-1:0] step_addr;
+  logic [SADDR_W-1:0] following_addr;
 
   // Entry contents
   logic [HDR_PAD-1:0] hdr_bits;
@@ -77,8 +89,7 @@ module tdm_lll_writer
   tdm_cint_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] t_q;
 
   always_ff @(posedge clk) begin
-    if (load) begin
-      hdr_bits <= HDR_PAD'(hdr_in) | (HDR_PAD'(recompute_capped_in) << RECOMPUTE_CAPPED_BIT);
+    if (load || preload) begin
       erased <= erased_in;
       seq <= hdr_in.info.job.seq;
       prb <= hdr_in.info.prb;
@@ -86,6 +97,9 @@ module tdm_lll_writer
       qh_q <= qh_in;
       s_q <= s_in;
       reg_q <= reg_in;
+    end
+    if (load) begin
+      hdr_bits <= HDR_PAD'(hdr_in) | (HDR_PAD'(recompute_capped_in) << RECOMPUTE_CAPPED_BIT);
       r_red_q <= r_red_in;
       qh_red_q <= qh_red_in;
       s_red_q <= s_red_in;
@@ -126,6 +140,37 @@ module tdm_lll_writer
     end
   end
 
+  // Pick the next address of the pass. The early pass takes the groups of Qh, s, R and reg, and
+  // the late pass of a split entry takes the rest. The early pass starts at a word that the
+  // front end reads, so that a parity flip armed for the next word written is found.
+  function automatic logic early_group(input logic [GROUP_W-1:0] group);
+    return (group >= GROUP_W'(SA_QH / 8) && group < GROUP_W'(SA_QHRED / 8))
+        || (group >= GROUP_W'(SA_R / 8) && group < GROUP_W'(SA_RRED / 8))
+        || group == GROUP_W'(SA_REG / 8);
+  endfunction
+
+  always_comb begin
+    logic [GROUP_W-1:0] group;
+    step_addr = next_addr + SADDR_W'(1);
+    group = step_addr[SADDR_W-1:3];
+    following_addr = step_addr;
+    if (early) begin
+      if (group < GROUP_W'(SA_R / 8) && !early_group(group)) begin
+        following_addr = SADDR_W'(SA_R);
+      end else if (group >= GROUP_W'(SA_RRED / 8) && group < GROUP_W'(SA_REG / 8)) begin
+        following_addr = SADDR_W'(SA_REG);
+      end
+    end else if (late) begin
+      if (group >= GROUP_W'(SA_QH / 8) && group < GROUP_W'(SA_QHRED / 8)) begin
+        following_addr = SADDR_W'(SA_QHRED);
+      end else if (group >= GROUP_W'(SA_R / 8) && group < GROUP_W'(SA_RRED / 8)) begin
+        following_addr = SADDR_W'(SA_RRED);
+      end else if (group == GROUP_W'(SA_REG / 8)) begin
+        following_addr = SADDR_W'((SA_REG / 8 + 1) * 8);
+      end
+    end
+  end
+
   assign killed = ended[seq];
   assign transferred = wr_valid && wr_ready;
   assign advance = !wr_valid || wr_ready;
@@ -144,16 +189,46 @@ module tdm_lll_writer
       sent_any <= 1'b0;
       dropping <= 1'b0;
       committed <= 1'b0;
+      early <= 1'b0;
+      late <= 1'b0;
+      last_early <= 1'b0;
     end else begin
       committed <= 1'b0;
       case (state)
         WS_IDLE: begin
-          if (load) begin
+          last_early <= 1'b0;
+
+          // Start a redo entry with its early pass while the engine still reduces it
+          if (preload) begin
+            state <= WS_SEND;
+            next_addr <= SADDR_W'(SA_QH);
+            sent_any <= 1'b0;
+            dropping <= 1'b0;
+            wr_redo <= 1'b1;
+            early <= 1'b1;
+            late <= 1'b0;
+          end else if (load) begin
             state <= WS_SEND;
             next_addr <= '0;
             sent_any <= 1'b0;
             dropping <= 1'b0;
             wr_redo <= redo_in;
+            early <= 1'b0;
+            late <= 1'b0;
+          end
+        end
+
+        // Wait for the reduced result of a split redo entry
+        WS_WAIT: begin
+          if (flush || killed) begin
+            dropping <= 1'b1;
+            wr_drop <= 1'b1;
+            state <= WS_SEND;
+          end else if (load) begin
+            next_addr <= '0;
+            early <= 1'b0;
+            late <= 1'b1;
+            state <= WS_SEND;
           end
         end
 
@@ -165,9 +240,11 @@ module tdm_lll_writer
             wr_drop <= 1'b0;
             committed <= wr_commit;
             state <= WS_IDLE;
-          end else if (flush && !keep) begin
+          end else if ((flush && !keep) || (killed && wr_redo)) begin
             // Withdraw any word and drop the entry without a word, because a full buffer may
-            // never be ready for it. The buffer takes a drop in any cycle.
+            // never be ready for it. The buffer takes a drop in any cycle. A redo entry of an
+            // ended job is dropped in the same way, because an abort may have freed the head
+            // entry that its words go to.
             dropping <= 1'b1;
             wr_valid <= 1'b0;
             wr_commit <= 1'b0;
@@ -186,12 +263,17 @@ module tdm_lll_writer
                 wr_valid <= 1'b0;
                 state <= WS_IDLE;
               end
+            end else if (transferred && last_early) begin
+              wr_valid <= 1'b0;
+              last_early <= 1'b0;
+              state <= WS_WAIT;
             end else begin
               wr_valid <= 1'b1;
               wr_addr <= next_addr;
               wr_data <= next_word;
               wr_commit <= next_addr == LAST_ADDR;
-              next_addr <= next_addr + SADDR_W'(1);
+              last_early <= early && next_addr == LAST_EARLY_ADDR;
+              next_addr <= following_addr;
             end
           end
         end
@@ -207,6 +289,8 @@ module tdm_lll_writer
              && (sent_any || transferred) && !(transferred && wr_commit);
 
   assign idle = state == WS_IDLE;
+  assign ended_entry = killed;
+  assign waiting = state == WS_WAIT;
   assign commit_now = transferred && wr_commit;
   assign entry_seq = seq;
   assign entry_prb = prb;
