@@ -13,6 +13,8 @@ RESUME_LEAD = 420
 RECOVERY_LIMIT = 2000
 TRANSMIT_RHO = 0.7
 ENGINE_INDEX = 5
+SLOW_SEED = 6
+SLOW_DRAW = 1522
 
 
 def correlated_draws(bench, job, draws):
@@ -29,11 +31,25 @@ def correlated_draws(bench, job, draws):
     return found
 
 
-def full_channels(bench, behind):
+def slowest_recompute(job):
+    """The i.i.d. draw whose reduction at the recompute cap takes the most engine cycles among
+    3,000 draws of seed 6 by the step table (draw 1522, 22 swaps at swap_cap 255)."""
+    rng = np.random.default_rng(SLOW_SEED)
+    for _ in range(SLOW_DRAW + 1):
+        H = stimulus.channel_words(stimulus.rayleigh_channel(rng, job.layers))
+        nvar = stimulus.quantize_nvar(stimulus.noise_variance(job, 23.0))
+    swaps = bittrue.lll(bittrue.qr(H, nvar, job), job).swaps
+    return swaps, H, nvar
+
+
+def full_channels(bench, behind, slow_head=False):
     """Heavy PRBs on the head entry, in the writer and in the engine, light ones between them
     and behind."""
-    found = correlated_draws(bench, make_job(seq=0, tag=0), 120)
+    model_job = make_job(seq=0, tag=0)
+    found = correlated_draws(bench, model_job, 120)
     heaviest, writer, head = found[0], found[1], found[2]
+    if slow_head:
+        head = slowest_recompute(model_job)
     light = found[-3 - behind:]
     channels = [head] + light[:3] + [writer, heaviest] + light[3:]
     bench.dut._log.info("swaps at swap_cap 255: %s", [item[0] for item in channels])
@@ -125,7 +141,7 @@ async def engine_time(bench, channels, everything):
     return cycles
 
 
-async def full_buffer(dut, seed, behind, shares, after_done):
+async def full_buffer(dut, seed, behind, shares, after_done, slow_head=False):
     """Runs the job once clean and once with a hit per point, and returns the hit's offset
     into the heavy PRB, the larger of the delays added to the commit of the job's last PRB and
     to idle, the cycles from the hit to idle, the heavy PRB's fate and the engine cycles of
@@ -135,7 +151,7 @@ async def full_buffer(dut, seed, behind, shares, after_done):
     measured = []
     busy = [0]
     cocotb.start_soon(watch_engine(bench, measured, busy))
-    channels = full_channels(bench, behind)
+    channels = full_channels(bench, behind, slow_head)
 
     everything = []
     engine = await engine_time(bench, channels, everything)
@@ -190,3 +206,11 @@ async def test_full_buffer_busy_qr(dut):
     drains a PRB when the recompute request comes."""
     results = await full_buffer(dut, 902, 2, (0.9,), (40,))
     summary(dut, results, "two PRBs behind")
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def test_full_buffer_slow_recompute(dut):
+    """The same with the head PRB whose recompute takes the most engine cycles of the channels
+    searched."""
+    results = await full_buffer(dut, 903, 0, (0.9,), (40,), slow_head=True)
+    summary(dut, results, "slowest recompute")
