@@ -303,6 +303,20 @@ of a new entry is also reported to tdm_qr on ``pre.commit`` in the cycle in whic
 last word is taken, with the job sequence number and the PRB number. Commits with
 ``redo`` are not reported.
 
+A redo entry is written in two passes, because the front end waits for it. As soon as the
+engine holds the PRB and the writer is idle, the early pass sends the 144 words that the
+reduction does not change, in address order: offsets 16 to 87 (``Qh`` and ``s``), 160 to
+223 (``R``) and 360 to 367 (``reg``). The writer then waits for the result and sends the
+other 240 words in address order, ending with address 383 and ``commit``. The engine hands
+over a redo result only to a writer that has finished the early pass. The first word of a
+redo entry is therefore word 16, which the front end reads, so a parity flip armed for the
+next word written is found.
+
+When the job of a redo entry ends, the writer withdraws any word and drops the entry without
+a word, in the same way as for a flush, whichever pass it is in. An abort may have freed the
+head entry, and a word with ``redo`` must never reach a buffer without an invalidated head
+entry.
+
 The header carries the ``info`` of tdm_qr with ``flags.capped`` also set when the swap
 cap ended the loop or an update overflowed ``T``. ``EV_LLL_CAP`` and ``EV_LLL_OVERFLOW``
 pulse when the engine hands such a PRB to the writer, with ``event_info`` holding the
@@ -361,7 +375,10 @@ handshake and that ``commit`` comes only with the last word. A word offered on
 ``state_wr`` must be held until it is taken, unless a flush withdraws it. After a flush
 no PRB is held unless the engine keeps it, and an entry being written is dropped in the
 next cycle unless the writer keeps it. A kept entry is a new one that has not taken its
-last word. Every commit report must match a committed new entry.
+last word. Every commit report must match a committed new entry. A writer that waits
+between the two passes of a redo entry must have its PRB held, and a redo result must be
+taken by such a writer. A redo entry whose job has ended is dropped in the next cycle
+without a word.
 
 The unit testbench (``dv/unit/lll``) compares every word of every entry with the
 bit-true model. Each model result is first checked against the testbench's own
@@ -571,7 +588,8 @@ Sequence
    ``drop`` for one cycle without ``valid``, because a full buffer would never take a
    word. Committed entries stay.
 4. tdm_qr computes the recompute PRB. tdm_lll reduces it once the engine is free and
-   writes it into the head entry with ``redo`` after any kept entry.
+   writes it into the head entry with ``redo`` after any kept entry. The early pass of
+   that entry runs during the reduction (section "Entry writes" of tdm_lll).
 5. Once ``hold`` is low, tdm_qr takes the PRBs marked for replay, oldest first, discards
    those whose job has ended, and then resumes ``prb_i``. ``tdm_qr_list`` sets
    ``flags.recomputed`` in every PRB that it hands out again, and leaves
@@ -679,7 +697,7 @@ fail when a hit adds more than 2,000 cycles. The figures below were measured by
      - 1,220 and 1,377
    * - 380 cycles before the end of its reduction
      - replayed
-     - 1,429
+     - 1,439
    * - at 0.9 of its reduction and 4 cycles before its end
      - kept
      - 0 and 0
@@ -692,3 +710,63 @@ A replayed PRB waits for the QR of the recompute, the reduction of the recompute
 own reduction at the recompute cap, one after the other, and then for its entry write.
 The worst case is therefore a hit just too early for the engine to finish the last PRB
 before the recompute result arrives.
+
+Full buffer
+~~~~~~~~~~~
+
+When the hit falls on the head entry while all four entries are taken, the writer holds a
+PRB that has not written a word, because no slot is free. That PRB can never reach the
+buffer ahead of the recompute, so the flush drops it. The engine's PRB is dropped too,
+however far its reduction has got, because it must follow the writer's PRB. Both are
+replayed at the recompute cap.
+
+The drop costs the recovery nothing. The RAM of the state buffer has one port, and before
+the replayed PRBs are needed it must take the redo entry, the second read of the head entry
+and the reads of the three entries behind it. By then both replays are done. The recovery
+is therefore set by the recompute of the head PRB alone: the drain of tdm_qr, its QR time,
+the reduction at the recompute cap and the late pass of the redo write. The progress of the
+engine's PRB and the descriptor's ``swap_cap`` do not change it. The head PRB is worst when
+it needs more than 16 swaps, so that its recompute runs the whole recompute cap.
+
+The testbench stops its front end until the buffer is full, the writer holds a PRB that
+needs 56 swaps and the engine reduces the job's last PRB, which needs 65 swaps at
+``swap_cap`` 255. The head PRB needs 54 swaps. The front end then reads the head entry and
+asks for the recompute at a set point of the engine's reduction. The hit is the cycle of
+that request. The figure is the delay that the hit adds to the first cycle in which tdm_qr,
+tdm_lll and tdm_state_buf are all idle with every entry loaded, against the same job run
+without the hit, in which the front end resumes at the same time. The delay added to the
+commit of the job's last PRB is the same. Each test fails when a hit adds more than 2,000
+cycles. The figures below were measured by ``make test TESTS=recompute_full`` at commit
+``5f2f5bf``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - hit
+     - recompute engine cycles
+     - cycles added
+   * - at 0.5 and 0.9 of the engine PRB's reduction, 4 cycles before its end, and 40 and
+       400 cycles after it (``test_full_buffer_heavy``)
+     - 773
+     - 1,798, 1,803, 1,800, 1,799 and 1,803
+   * - at 0.9 of the reduction and 40 cycles after it, with two light PRBs behind the
+       engine's (``test_full_buffer_busy_qr``)
+     - 776
+     - 1,804 and 1,805
+   * - the same two points with the head PRB whose recompute takes longest among 3,000
+       i.i.d. channels, 22 swaps at ``swap_cap`` 255 (``test_full_buffer_slow_recompute``)
+     - 852
+     - 1,880 and 1,875
+
+Before the redo entry was written in two passes, the same cases added 1,940 to 1,947 cycles,
+and the slowest recompute added 2,024 and 2,026 cycles, above the limit.
+
+Of the 1,803 cycles, about 356 are the QR of the recompute, 773 its reduction, 240 the late
+pass of the redo write and 384 the second read of the head entry by the testbench front end.
+The loader of tdm_search reads the entry again only from the consumer that failed. The drain
+of tdm_qr adds at most the depth of its pipelines. The engine cycles of the recomputes of
+773 and 852 cycles match the step table exactly: 6 or 3 for each size reduction of the loop, 5 for each Lovasz test,
+19 for each swap, 6 or 4 for each size reduction of the final pass, 3 for each one-half
+correction and 1 more. With 16 swaps there are at most 40 Lovasz tests, so a recompute of
+8 layers takes at most 997 cycles. No channel drawn comes near that bound, but a head PRB
+that reached it would add about 2,030 cycles in this testbench.
