@@ -215,11 +215,12 @@ For ``k = 0 .. L-1``:
    The diagonal is ``R[k][k] = sat(rnd(xn * m, 31 - e), 18) + j0`` and its reciprocal is
    ``rcp[k] = {mant = m, shift = e - 14}``.
 4. The unit column is ``q[row] = sat(rnd(A[row][p] * m, e - 1), 18)`` per part, s18.16.
-5. For every remaining column ``c`` (not yet picked), in any order:
-   ``r = sat(rnd(sum over rows of cmulc(q[row], A[row][c]), 18), 18)`` is stored as
-   ``R[k][pos(c)]``, where ``pos(c)`` is the sorted position that ``c`` will get. Then
-   every row is updated as ``A[row][c] = sat(A[row][c] - rnd(cmul(q[row], r), 14), 18)``
-   per part.
+5. For every remaining column ``c`` (not yet picked), in any order, let
+   ``p = sum over rows of cmulc(q[row], A[row][c])`` (exact, .30). Then
+   ``r = sat(rnd(p, 18), 18)`` is stored as ``R[k][pos(c)]``, where ``pos(c)`` is the
+   sorted position that ``c`` will get. The update uses the projection with two more
+   fraction bits, ``rf = rnd(p, 16)`` (s20.14), and every row is updated as
+   ``A[row][c] = sat(A[row][c] - rnd(cmul(q[row], rf), 16), 18)`` per part.
 6. ``Qh[k][a] = conj(q[a])`` for ``a < 8``.
 
 Entries of ``R`` below the diagonal, and all rows, columns and entries at or above ``L``,
@@ -272,10 +273,23 @@ for these values and takes their low 18 bits.
    * - ``r`` (step 5)
      - below 92,800
      - ``|q| <= 65,544`` as a vector, so ``|r| <= 65,544 * sqrt(n) / 2^18``
+   * - ``rf`` (step 5)
+     - below 371,200
+     - four times ``r``, against the limit of 524,287 of 20 bits
 
 The limit of 18 bits is 131,071, so every bound has a margin of at least 29 %. Only the
 column update of step 5 and the shift vector ``s`` can saturate, and the unit testbench of
 tdm_qr drives both into saturation in each direction.
+
+The update of step 5 must not use the stored ``r``. Rounded to .12, ``r`` is off by up
+to 2 LSB of ``A`` along the unit column ``q``, and that error stays in the residual of
+every later column. On an ill-conditioned channel the last pivot has a residual norm of
+only a few hundred LSB (about 180 in the two draws of the directed accuracy case, where
+the condition numbers of ``H`` are 135 and 284), so its unit column, and with it the last
+row of ``Qh``, picks up a few percent of the earlier columns. The effective noise on the
+last component of ``y0`` was then 7 to 9 times the channel noise, and 4 REs of those
+draws lost 24 to 28 of their 48 bits. With ``rf`` the excess falls to about 2.6 times
+the noise on the same draws, and the detector makes no error there.
 
 Complex LLL (tdm_lll)
 ---------------------
@@ -588,10 +602,18 @@ where ``S`` is the token's ``count``. Candidate ``n``'s sorted component ``j`` i
    with the mapping of the modulation table.
 7. LLR of each bit: ``beta`` is the best candidate's bit. ``d_other`` is the smallest
    ``d`` over the candidates whose bit differs. If there is none, the magnitude is the LLR
-   clip. Otherwise ``diff = d_other - d_best`` and the magnitude is
+   clip. Otherwise ``diff = usat(d_other - d_best, 27)`` and the magnitude is
    ``min(clip, max(1, rnd(diff * gain.mant, gain.shift)))``. The LLR is plus the
    magnitude for ``beta = 0`` and minus it for ``beta = 1``. Step 7 holds for any gain
    shift from 0 to 33, although tdm_qr gives shifts from 19 to 33 only.
+
+The saturation of ``diff`` changes no LLR for a gain that tdm_qr writes. Such a gain has a
+mantissa of 0 or of at least ``2^13`` (``gsq >= 2^13`` and a scale of at least 1) and a
+shift of at most 33, so ``diff = 2^27 - 1`` already gives a magnitude of at least 128,
+which is above every LLR clip. A limit of ``2^26 - 1`` would give 64 at the smallest gain.
+For a gain outside that set, such as a mantissa of 1 in a unit test, the saturation is
+part of the rule and can lower a magnitude. It keeps the product at 27 by 23 bits, which
+tdm_llr forms from nine partial products of 9 by 8 bits.
 
 LLR bytes are ordered by original layer and, within a layer, by bit. Byte ``n`` of the
 RE is the ``n``-th LLR in this order, and bytes at or above ``B`` (the sum of the bits per

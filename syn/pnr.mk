@@ -5,7 +5,8 @@ PNR_CONFIG := syn/pnr/config.mk
 PNR_REPORT := syn/pnr/report.py
 PNR_BUILD := $(BUILD)/pnr
 PNR_CORES ?= 4
-PNR_UNITS ?= out ctl ingest state_buf search_expand qr_scale qr_noise rsqrt lll_lovasz search_centre search_count
+PNR_UNITS ?= out ctl ingest state_buf search_expand qr_scale qr_noise rsqrt lll_lovasz search_centre search_count \
+  qr_column_row lll_sr_lane lll_rot_lane search_rotate_lane
 
 # Instances laid out: top, sources, utilization in percent, height over width and placement density
 PNR_TOP_out := tdm_out_tb_top
@@ -33,9 +34,36 @@ PNR_GROUP_search_centre := search_centre:tdm_search_centre:
 PNR_TOP_search_count := tdm_search_count
 PNR_FILES_search_count := $(BASE_FILES) $(COMMON_FILES) rtl/search/tdm_search_pkg.sv rtl/search/tdm_search_count.sv
 PNR_GROUP_search_count := search_count:tdm_search_count:
+PNR_TOP_qr_column_row := tdm_qr_column_row
+PNR_FILES_qr_column_row := $(BASE_FILES) $(COMMON_FILES) rtl/qr/tdm_qr_column_row.sv
+PNR_GROUP_qr_column_row := qr_column_row:tdm_qr_column_row:
+PNR_TOP_lll_sr_lane := tdm_lll_sr_lane
+PNR_FILES_lll_sr_lane := $(BASE_FILES) $(COMMON_FILES) rtl/lll/tdm_lll_sr_lane.sv
+PNR_GROUP_lll_sr_lane := lll_sr_lane:tdm_lll_sr_lane:
+PNR_TOP_lll_rot_lane := tdm_lll_rot_lane
+PNR_FILES_lll_rot_lane := $(BASE_FILES) $(COMMON_FILES) rtl/lll/tdm_lll_rot_lane.sv
+PNR_GROUP_lll_rot_lane := lll_rot_lane:tdm_lll_rot_lane:
+PNR_TOP_search_rotate_lane := tdm_search_rotate_lane
+PNR_FILES_search_rotate_lane := $(BASE_FILES) $(COMMON_FILES) rtl/search/tdm_search_rotate_lane.sv
+PNR_GROUP_search_rotate_lane := search_rotate_lane:tdm_search_rotate_lane:
 PNR_UTILIZATION_ingest := 30
 PNR_UTILIZATION_state_buf := 20
 PNR_ASPECT_state_buf := 2.5
+
+# Lanes and rows of the LLR unit
+PNR_UNITS += llr_gain llr_map llr_error llr_sum
+PNR_TOP_llr_gain := tdm_llr_gain
+PNR_FILES_llr_gain := $(BASE_FILES) rtl/llr/tdm_llr_gain.sv
+PNR_GROUP_llr_gain := llr_gain:tdm_llr_gain:
+PNR_TOP_llr_map := tdm_llr_map
+PNR_FILES_llr_map := $(BASE_FILES) rtl/llr/tdm_llr_map.sv
+PNR_GROUP_llr_map := llr_map:tdm_llr_map:
+PNR_TOP_llr_error := tdm_llr_error
+PNR_FILES_llr_error := $(BASE_FILES) rtl/llr/tdm_llr_error.sv
+PNR_GROUP_llr_error := llr_error:tdm_llr_error:
+PNR_TOP_llr_sum := tdm_llr_sum
+PNR_FILES_llr_sum := $(BASE_FILES) rtl/llr/tdm_llr_sum.sv
+PNR_GROUP_llr_sum := llr_sum:tdm_llr_sum:
 
 pnr_files = $(or $(PNR_FILES_$(1)),$(call shipped_files,tdm_$(1)))
 pnr_group = $(or $(PNR_GROUP_$(1)),$(1):tdm_$(1):)

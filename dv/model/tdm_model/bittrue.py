@@ -16,6 +16,7 @@ MET_W = 32
 NFLOOR = 1 << 10
 KEY_LIMIT = 1 << 62
 RECOMPUTE_CAP = 16
+DIFF_W = 27
 
 
 @dataclass
@@ -141,12 +142,14 @@ def qr(H, nvar, job, erased=False):
                 prod = cmulc(q[row], A[row][col])
                 acc_re += prod[0]
                 acc_im += prod[1]
-            r = (sat(rnd(acc_re, 18), VAL_W), sat(rnd(acc_im, 18), VAL_W))
-            off_diag[(k, col)] = r
+            off_diag[(k, col)] = (sat(rnd(acc_re, 18), VAL_W), sat(rnd(acc_im, 18), VAL_W))
+
+            # remove the projection with two more fraction bits than the stored R
+            r = (rnd(acc_re, 16), rnd(acc_im, 16))
             for row in range(rows):
                 prod = cmul(q[row], r)
-                A[row][col] = (sat(A[row][col][0] - rnd(prod[0], 14), VAL_W),
-                               sat(A[row][col][1] - rnd(prod[1], 14), VAL_W))
+                A[row][col] = (sat(A[row][col][0] - rnd(prod[0], 16), VAL_W),
+                               sat(A[row][col][1] - rnd(prod[1], 16), VAL_W))
 
     # place R by sorted position
     position = {layer: k for k, layer in enumerate(perm)}
@@ -399,9 +402,7 @@ def llr_batch(state, y0, symbols, job, llr_clip):
 
     # magnitude with gain
     mant, shift = state.gain
-    if shift + 7 + 23 > 63:
-        raise ValueError(f"gain shift {shift} out of the supported range")
-    diff = np.minimum(np.where(missing, 0, d_other - d_best[:, None]), 1 << (shift + 7))
+    diff = usat(np.where(missing, 0, d_other - d_best[:, None]), DIFF_W)
     magnitude = np.minimum(llr_clip, np.maximum(1, rnd(diff * mant, shift)))
     magnitude = np.where(missing, llr_clip, magnitude)
     llr = np.where(beta == 0, magnitude, -magnitude)
