@@ -683,7 +683,7 @@ Two tests measure the recovery on a 4-PRB 8x8 64QAM job whose last PRB needs 50 
 ``swap_cap`` 255. The job runs once clean and then once per hit on the second-last PRB,
 and the figure is the delay that the hit adds to the commit of the last PRB. Both tests
 fail when a hit adds more than 2,000 cycles. The figures below were measured by
-``make test TESTS=recompute,recompute_heavy``.
+``make test TESTS=recompute,recompute_heavy`` at commit ``d13b747``.
 
 .. list-table::
    :header-rows: 1
@@ -693,10 +693,10 @@ fail when a hit adds more than 2,000 cycles. The figures below were measured by
      - cycles added
    * - at 0.5 and 0.75 of the last PRB's reduction (``test_heavy_replay``)
      - replayed
-     - 1,220 and 1,377
+     - 1,214 and 1,374
    * - 380 cycles before the end of its reduction
      - replayed
-     - 1,439
+     - 1,438
    * - at 0.9 of its reduction and 4 cycles before its end
      - kept
      - 0 and 0
@@ -728,15 +728,15 @@ engine's PRB and the descriptor's ``swap_cap`` do not change it. The head PRB is
 it needs more than 16 swaps, so that its recompute runs the whole recompute cap.
 
 The testbench stops its front end until the buffer is full, the writer holds a PRB that
-needs 56 swaps and the engine reduces the job's last PRB, which needs 65 swaps at
-``swap_cap`` 255. The head PRB needs 54 swaps. The front end then reads the head entry and
+needs 54 swaps and the engine reduces the job's last PRB, which needs 65 swaps at
+``swap_cap`` 255. The head PRB needs 52 swaps. The front end then reads the head entry and
 asks for the recompute at a set point of the engine's reduction. The hit is the cycle of
 that request. The figure is the delay that the hit adds to the first cycle in which tdm_qr,
 tdm_lll and tdm_state_buf are all idle with every entry loaded, against the same job run
 without the hit, in which the front end resumes at the same time. The delay added to the
 commit of the job's last PRB is the same. Each test fails when a hit adds more than 2,000
 cycles. The figures below were measured by ``make test TESTS=recompute_full`` at commit
-``5f2f5bf``.
+``d13b747``.
 
 .. list-table::
    :header-rows: 1
@@ -746,25 +746,26 @@ cycles. The figures below were measured by ``make test TESTS=recompute_full`` at
      - cycles added
    * - at 0.5 and 0.9 of the engine PRB's reduction, 4 cycles before its end, and 40 and
        400 cycles after it (``test_full_buffer_heavy``)
-     - 773
-     - 1,798, 1,803, 1,800, 1,799 and 1,803
+     - 771
+     - 1,800, 1,794, 1,804, 1,802 and 1,797
    * - at 0.9 of the reduction and 40 cycles after it, with two light PRBs behind the
        engine's (``test_full_buffer_busy_qr``)
-     - 776
-     - 1,804 and 1,805
+     - 743
+     - 1,779 and 1,773
    * - the same two points with the head PRB whose recompute takes longest among 3,000
        i.i.d. channels, 22 swaps at ``swap_cap`` 255 (``test_full_buffer_slow_recompute``)
      - 852
-     - 1,880 and 1,875
+     - 1,881 and 1,881
 
-Before the redo entry was written in two passes, the same cases added 1,940 to 1,947 cycles,
+On the design of commit ``5420c17``, before the redo entry was written in two passes and
+before the change of the tdm_qr column update, the same cases added 1,940 to 1,947 cycles,
 and the slowest recompute added 2,024 and 2,026 cycles, above the limit.
 
-Of the 1,803 cycles, about 356 are the QR of the recompute, 773 its reduction, 240 the late
+Of the 1,804 cycles, about 356 are the QR of the recompute, 771 its reduction, 240 the late
 pass of the redo write and 384 the second read of the head entry by the testbench front end.
 The loader of tdm_search reads the entry again only from the consumer that failed. The drain
 of tdm_qr adds at most the depth of its pipelines. The engine cycles of the recomputes of
-773 and 852 cycles match the step table exactly: 6 or 3 for each size reduction of the loop, 5 for each Lovasz test,
+773 and 852 cycles at commit ``5420c17`` match the step table exactly: 6 or 3 for each size reduction of the loop, 5 for each Lovasz test,
 19 for each swap, 6 or 4 for each size reduction of the final pass, 3 for each one-half
 correction and 1 more. With 16 swaps there are at most 40 Lovasz tests, so a recompute of
 8 layers takes at most 997 cycles. No channel drawn comes near that bound, but a head PRB
