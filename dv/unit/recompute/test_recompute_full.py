@@ -2,7 +2,7 @@
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from test_recompute import CH_ENTRIES, Bench, Prb, make_job
 from tdm_model import bittrue, stimulus
