@@ -60,6 +60,9 @@ module tdm_lll
   logic writer_waiting;
   logic writer_preload;
   logic preloaded;
+  logic writer_midload;
+  logic midloaded;
+  logic core_final;
   logic writer_free;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -131,19 +134,28 @@ module tdm_lll
   assign result_take = held_valid && core_done && writer_free && !held_dead && !pre.flush;
 
   // Send the words of a redo entry that the reduction leaves alone while the engine reduces it,
-  // because the head entry holds up the front end until the redo commits. The reduced words
-  // follow once the result is taken.
+  // because the head entry holds up the front end until the redo commits. The rotated words
+  // follow once the final size reduction has begun, and the rest once the result is taken.
   assign writer_preload = held_valid && held.info.recompute && !preloaded && writer_idle
                        && !held_dead && !pre.flush;
-  assign writer_free = held.info.recompute ? writer_waiting : writer_idle;
+  assign writer_midload = held_valid && held.info.recompute && preloaded && !midloaded
+                       && writer_waiting && (core_final || core_done) && !held_dead && !pre.flush;
+  assign writer_free = held.info.recompute ? (writer_waiting && midloaded) : writer_idle;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       preloaded <= 1'b0;
+      midloaded <= 1'b0;
     end else if (in_start || result_take || core_abandon) begin
       preloaded <= 1'b0;
-    end else if (writer_preload) begin
-      preloaded <= 1'b1;
+      midloaded <= 1'b0;
+    end else begin
+      if (writer_preload) begin
+        preloaded <= 1'b1;
+      end
+      if (writer_midload) begin
+        midloaded <= 1'b1;
+      end
     end
   end
 
@@ -163,6 +175,7 @@ module tdm_lll
     .rcp_in         (in_data.rcp),
     .idle           (core_idle),
     .done           (core_done),
+    .final_pass     (core_final),
     .capped         (core_capped),
     .overflow       (core_overflow),
     .residual       (core_residual),
@@ -194,6 +207,7 @@ module tdm_lll
     .rst_n      (rst_n),
     .load       (result_take),
     .preload    (writer_preload),
+    .midload    (writer_midload),
     .hdr_in     (out_hdr),
     .erased_in  (held.info.flags.erased),
     .redo_in    (held.info.recompute),

@@ -20,6 +20,7 @@ module tdm_lll_core
 
   output logic                                           idle,
   output logic                                           done,
+  output logic                                           final_pass,
   output logic                                           capped,
   output logic                                           overflow,
   output logic                                           residual,
@@ -690,6 +691,7 @@ module tdm_lll_core
 
   assign idle = state == ST_IDLE;
   assign done = state == ST_DONE;
+  assign final_pass = final_phase && state != ST_IDLE;
   assign swaps = swap_count;
 
 endmodule

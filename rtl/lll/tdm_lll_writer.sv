@@ -8,6 +8,7 @@ module tdm_lll_writer
 
   input  logic                                          load,
   input  logic                                          preload,
+  input  logic                                          midload,
   input  tdm_state_hdr_t                                hdr_in,
   input  logic                                          erased_in,
   input  logic                                          redo_in,
@@ -46,6 +47,7 @@ module tdm_lll_writer
   localparam int unsigned HDR_PAD = HDR_WORDS * SWORD_W;
   localparam logic [SADDR_W-1:0] LAST_ADDR = SADDR_W'(STATE_WORDS - 1);
   localparam logic [SADDR_W-1:0] LAST_EARLY_ADDR = SADDR_W'(SA_REG + 7);
+  localparam logic [SADDR_W-1:0] LAST_MIDDLE_ADDR = SADDR_W'(SA_RCP_RED + 7);
 
   // The recompute cap flag is kept in the first header bit above tdm_state_hdr_t, which the
   // header copy of the state buffer also protects
@@ -68,10 +70,12 @@ module tdm_lll_writer
   logic advance;
   logic [SWORD_W-1:0] next_word;
 
-  // Split redo entry: the early pass sends the words that the reduction does not change
+  // Split redo entry: the early pass sends the words that the reduction does not change, and
+  // the middle pass those that the final size reduction does not change
   logic early;
+  logic middle;
   logic late;
-  logic last_early;
+  logic last_of_pass;
   logic [SADDR_W-1:0] step_addr;
   logic [SADDR_W-1:0] following_addr;
 
@@ -98,12 +102,14 @@ module tdm_lll_writer
       s_q <= s_in;
       reg_q <= reg_in;
     end
-    if (load) begin
-      hdr_bits <= HDR_PAD'(hdr_in) | (HDR_PAD'(recompute_capped_in) << RECOMPUTE_CAPPED_BIT);
-      r_red_q <= r_red_in;
+    if (load || midload) begin
       qh_red_q <= qh_red_in;
       s_red_q <= s_red_in;
       rcp_red_q <= rcp_red_in;
+    end
+    if (load) begin
+      hdr_bits <= HDR_PAD'(hdr_in) | (HDR_PAD'(recompute_capped_in) << RECOMPUTE_CAPPED_BIT);
+      r_red_q <= r_red_in;
       t_q <= t_in;
     end
   end
@@ -140,9 +146,10 @@ module tdm_lll_writer
     end
   end
 
-  // Pick the next address of the pass. The early pass takes the groups of Qh, s, R and reg, and
-  // the late pass of a split entry takes the rest. The early pass starts at a word that the
-  // front end reads, so that a parity flip armed for the next word written is found.
+  // Pick the next address of the pass. The early pass takes the groups of Qh, s, R and reg, the
+  // middle pass those of Qh_red, s_red and rcp_red, and the late pass of a split entry takes
+  // the rest. The early pass starts at a word that the front end reads, so that a parity flip
+  // armed for the next word written is found.
   function automatic logic early_group(input logic [GROUP_W-1:0] group);
     return (group >= GROUP_W'(SA_QH / 8) && group < GROUP_W'(SA_QHRED / 8))
         || (group >= GROUP_W'(SA_R / 8) && group < GROUP_W'(SA_RRED / 8))
@@ -160,12 +167,14 @@ module tdm_lll_writer
       end else if (group >= GROUP_W'(SA_RRED / 8) && group < GROUP_W'(SA_REG / 8)) begin
         following_addr = SADDR_W'(SA_REG);
       end
+    end else if (middle) begin
+      if (group == GROUP_W'(SA_R / 8)) begin
+        following_addr = SADDR_W'(SA_RCP_RED);
+      end
     end else if (late) begin
-      if (group >= GROUP_W'(SA_QH / 8) && group < GROUP_W'(SA_QHRED / 8)) begin
-        following_addr = SADDR_W'(SA_QHRED);
-      end else if (group >= GROUP_W'(SA_R / 8) && group < GROUP_W'(SA_RRED / 8)) begin
+      if (group == GROUP_W'(SA_QH / 8)) begin
         following_addr = SADDR_W'(SA_RRED);
-      end else if (group == GROUP_W'(SA_REG / 8)) begin
+      end else if (group == GROUP_W'(SA_RCP_RED / 8)) begin
         following_addr = SADDR_W'((SA_REG / 8 + 1) * 8);
       end
     end
@@ -190,13 +199,14 @@ module tdm_lll_writer
       dropping <= 1'b0;
       committed <= 1'b0;
       early <= 1'b0;
+      middle <= 1'b0;
       late <= 1'b0;
-      last_early <= 1'b0;
+      last_of_pass <= 1'b0;
     end else begin
       committed <= 1'b0;
       case (state)
         WS_IDLE: begin
-          last_early <= 1'b0;
+          last_of_pass <= 1'b0;
 
           // Start a redo entry with its early pass while the engine still reduces it
           if (preload) begin
@@ -206,6 +216,7 @@ module tdm_lll_writer
             dropping <= 1'b0;
             wr_redo <= 1'b1;
             early <= 1'b1;
+            middle <= 1'b0;
             late <= 1'b0;
           end else if (load) begin
             state <= WS_SEND;
@@ -214,6 +225,7 @@ module tdm_lll_writer
             dropping <= 1'b0;
             wr_redo <= redo_in;
             early <= 1'b0;
+            middle <= 1'b0;
             late <= 1'b0;
           end
         end
@@ -224,9 +236,15 @@ module tdm_lll_writer
             dropping <= 1'b1;
             wr_drop <= 1'b1;
             state <= WS_SEND;
+          end else if (midload) begin
+            next_addr <= SADDR_W'(SA_QHRED);
+            early <= 1'b0;
+            middle <= 1'b1;
+            state <= WS_SEND;
           end else if (load) begin
             next_addr <= '0;
             early <= 1'b0;
+            middle <= 1'b0;
             late <= 1'b1;
             state <= WS_SEND;
           end
@@ -263,16 +281,17 @@ module tdm_lll_writer
                 wr_valid <= 1'b0;
                 state <= WS_IDLE;
               end
-            end else if (transferred && last_early) begin
+            end else if (transferred && last_of_pass) begin
               wr_valid <= 1'b0;
-              last_early <= 1'b0;
+              last_of_pass <= 1'b0;
               state <= WS_WAIT;
             end else begin
               wr_valid <= 1'b1;
               wr_addr <= next_addr;
               wr_data <= next_word;
               wr_commit <= next_addr == LAST_ADDR;
-              last_early <= early && next_addr == LAST_EARLY_ADDR;
+              last_of_pass <= (early && next_addr == LAST_EARLY_ADDR)
+                         || (middle && next_addr == LAST_MIDDLE_ADDR);
               next_addr <= following_addr;
             end
           end
