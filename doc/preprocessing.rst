@@ -305,14 +305,31 @@ of a new entry is also reported to tdm_qr on ``pre.commit`` in the cycle in whic
 last word is taken, with the job sequence number and the PRB number. Commits with
 ``redo`` are not reported.
 
-A redo entry is written in two passes, because the front end waits for it. As soon as the
-engine holds the PRB and the writer is idle, the early pass sends the 144 words that the
-reduction does not change, in address order: offsets 16 to 87 (``Qh`` and ``s``), 160 to
-223 (``R``) and 360 to 367 (``reg``). The writer then waits for the result and sends the
-other 240 words in address order, ending with address 383 and ``commit``. The engine hands
-over a redo result only to a writer that has finished the early pass. The first word of a
-redo entry is therefore word 16, which the front end reads, so a parity flip armed for the
-next word written is found.
+A redo entry is written in three passes, because the front end waits for it. Each pass
+sends its words in address order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pass
+     - starts
+     - offsets
+   * - early
+     - once the engine holds the PRB and the writer is idle
+     - 16 to 87 (``Qh`` and ``s``), 160 to 223 (``R``) and 360 to 367 (``reg``), which the
+       reduction does not change
+   * - middle
+     - once the engine has begun the final size reduction, or is done
+     - 88 to 159 (``Qh_red`` and ``s_red``) and 352 to 359 (``rcp_red``), which only swaps
+       change
+   * - late
+     - when the result is taken
+     - 0 to 15 (header), 224 to 351 (``R_red`` and ``T``) and 368 to 383, with ``commit``
+       on address 383
+
+The engine hands over a redo result only to a writer that has finished the middle pass. The
+first word of a redo entry is word 16, which the front end reads, so a parity flip armed for
+the next word written is found.
 
 When the job of a redo entry ends, the writer withdraws any word and drops the entry without
 a word, in the same way as for a flush, whichever pass it is in. An abort may have freed the
@@ -683,7 +700,7 @@ Two tests measure the recovery on a 4-PRB 8x8 64QAM job whose last PRB needs 50 
 ``swap_cap`` 255. The job runs once clean and then once per hit on the second-last PRB,
 and the figure is the delay that the hit adds to the commit of the last PRB. Both tests
 fail when a hit adds more than 2,000 cycles. The figures below were measured by
-``make test TESTS=recompute,recompute_heavy`` at commit ``d13b747``.
+``make test TESTS=recompute,recompute_heavy`` at commit ``b1bea7a``.
 
 .. list-table::
    :header-rows: 1
@@ -696,7 +713,7 @@ fail when a hit adds more than 2,000 cycles. The figures below were measured by
      - 1,214 and 1,374
    * - 380 cycles before the end of its reduction
      - replayed
-     - 1,438
+     - 1,441
    * - at 0.9 of its reduction and 4 cycles before its end
      - kept
      - 0 and 0
@@ -723,7 +740,7 @@ The drop costs the recovery nothing. The RAM of the state buffer has one port, a
 the replayed PRBs are needed it must take the redo entry, the second read of the head entry
 and the reads of the three entries behind it. By then both replays are done. The recovery
 is therefore set by the recompute of the head PRB alone: the drain of tdm_qr, its QR time,
-the reduction at the recompute cap and the late pass of the redo write. The progress of the
+the reduction at the recompute cap and the part of the redo write that follows it. The progress of the
 engine's PRB and the descriptor's ``swap_cap`` do not change it. The head PRB is worst when
 it needs more than 16 swaps, so that its recompute runs the whole recompute cap.
 
@@ -736,7 +753,7 @@ tdm_lll and tdm_state_buf are all idle with every entry loaded, against the same
 without the hit, in which the front end resumes at the same time. The delay added to the
 commit of the job's last PRB is the same. Each test fails when a hit adds more than 2,000
 cycles. The figures below were measured by ``make test TESTS=recompute_full`` at commit
-``d13b747``.
+``b1bea7a``.
 
 .. list-table::
    :header-rows: 1
@@ -747,26 +764,27 @@ cycles. The figures below were measured by ``make test TESTS=recompute_full`` at
    * - at 0.5 and 0.9 of the engine PRB's reduction, 4 cycles before its end, and 40 and
        400 cycles after it (``test_full_buffer_heavy``)
      - 771
-     - 1,800, 1,794, 1,804, 1,802 and 1,797
+     - 1,720, 1,728, 1,723, 1,715 and 1,716
    * - at 0.9 of the reduction and 40 cycles after it, with two light PRBs behind the
        engine's (``test_full_buffer_busy_qr``)
      - 743
-     - 1,779 and 1,773
+     - 1,699 and 1,692
    * - the same two points with the head PRB whose recompute takes longest among 3,000
        i.i.d. channels, 22 swaps at ``swap_cap`` 255 (``test_full_buffer_slow_recompute``)
      - 852
-     - 1,881 and 1,881
+     - 1,801 and 1,800
 
-On the design of commit ``5420c17``, before the redo entry was written in two passes and
-before the change of the tdm_qr column update, the same cases added 1,940 to 1,947 cycles,
-and the slowest recompute added 2,024 and 2,026 cycles, above the limit.
+On the design of commit ``5420c17``, before the redo entry was split and before the change
+of the tdm_qr column update, the same cases added 1,940 to 1,947 cycles, and the slowest
+recompute added 2,024 and 2,026 cycles, above the limit. With the early pass alone (commit
+``d13b747``) they added 1,773 to 1,804 cycles, and 1,881 with the slowest recompute.
 
-Of the 1,804 cycles, about 356 are the QR of the recompute, 771 its reduction, 240 the late
+Of the 1,728 cycles, about 356 are the QR of the recompute, 771 its reduction, 160 the late
 pass of the redo write and 384 the second read of the head entry by the testbench front end.
 The loader of tdm_search reads the entry again only from the consumer that failed. The drain
 of tdm_qr adds at most the depth of its pipelines. The engine cycles of the recomputes of
-773 and 852 cycles at commit ``5420c17`` match the step table exactly: 6 or 3 for each size reduction of the loop, 5 for each Lovasz test,
-19 for each swap, 6 or 4 for each size reduction of the final pass, 3 for each one-half
-correction and 1 more. With 16 swaps there are at most 40 Lovasz tests, so a recompute of
+773 and 852 cycles at commit ``5420c17`` match the step table exactly: 6 or 3 for each size
+reduction of the loop, 5 for each Lovasz test, 19 for each swap, 6 or 4 for each size
+reduction of the final pass, 3 for each one-half correction and 1 more. With 16 swaps there are at most 40 Lovasz tests, so a recompute of
 8 layers takes at most 997 cycles. No channel drawn comes near that bound, but a head PRB
-that reached it would add about 2,030 cycles in this testbench.
+that reached it would add about 1,950 cycles in this testbench.
