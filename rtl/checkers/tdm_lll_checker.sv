@@ -16,6 +16,11 @@ module tdm_lll_checker
   input tdm_cval_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0]  core_r_red,
   input tdm_cint_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0]  core_t,
   input tdm_cint_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0]  core_t_inv,
+  input tdm_cval_t [MAX_LAYERS-1:0][NUM_ANT-1:0]     core_qh_red,
+  input tdm_cval_t [MAX_LAYERS-1:0]                  core_s_red,
+  input tdm_rcp_t [MAX_LAYERS-1:0]                   core_rcp_red,
+  input logic                                        writer_midload,
+  input logic                                        midloaded,
   input logic                                        qr_valid,
   input logic                                        qr_ready,
   input logic                                        wr_valid,
@@ -207,6 +212,12 @@ module tdm_lll_checker
     writer_waiting |-> held_valid && held_redo && !wr_valid)
   else $error("redo entry waits without its PRB");
 
+  // The middle pass of a redo entry copies the rotated words, which must not change after it
+  a_rotated_final : assert property (@(posedge clk) disable iff (!rst_n)
+    writer_midload || (midloaded && held_valid)
+    |=> !held_valid || $stable({core_qh_red, core_s_red, core_rcp_red}))
+  else $error("rotated words changed after the middle pass of a redo entry began");
+
   a_redo_split : assert property (@(posedge clk) disable iff (!rst_n)
     result_take && held_redo |-> writer_waiting)
   else $error("redo result taken before the words that the reduction leaves alone");
@@ -232,6 +243,11 @@ bind tdm_lll tdm_lll_checker u_lll_checker (
   .core_r_red    (core_r_red),
   .core_t        (core_t),
   .core_t_inv    (core_t_inv),
+  .core_qh_red   (core_qh_red),
+  .core_s_red    (core_s_red),
+  .core_rcp_red  (core_rcp_red),
+  .writer_midload (writer_midload),
+  .midloaded     (midloaded),
   .qr_valid      (qr_i.valid),
   .qr_ready      (qr_i.ready),
   .wr_valid      (state_wr.valid),
