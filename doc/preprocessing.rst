@@ -397,7 +397,8 @@ next cycle unless the writer keeps it. A kept entry is a new one that has not ta
 last word. Every commit report must match a committed new entry. A writer that waits
 between the two passes of a redo entry must have its PRB held, and a redo result must be
 taken by such a writer. A redo entry whose job has ended is dropped in the next cycle
-without a word.
+without a word. ``Qh_red``, ``s_red`` and ``rcp_red`` of the engine must not change once the
+middle pass of a redo entry has begun.
 
 The unit testbench (``dv/unit/lll``) compares every word of every entry with the
 bit-true model. Each model result is first checked against the testbench's own
