@@ -326,18 +326,17 @@ A name such as ``search_fe.test_recompute_cap_late`` is one case of a test.
        so the recovery could exceed 2,000 cycles
      - medium
      - replayed PRBs carry the recomputed flag (``tuser`` bit 7), are reduced with the cap
-       of 16 and are written as new entries. A hit while the entry of the replayed PRB is
-       being written still adds 2,257 cycles in ``recompute_heavy``, which is listed in the
-       known issues
-     - ``recompute`` (at most 1,809 cycles added), ``recompute_heavy`` (fails),
-       ``top_replay_delay``
+       of 16 and are written as new entries. A hit while the entry of the replayed PRB was
+       being written still added 2,257 cycles in ``recompute_heavy`` until the flush rule of
+       CR-08 kept finished work. With that rule the test passes, at most 1,441 cycles added
+     - ``recompute``, ``recompute_heavy``, ``top_replay_delay``
    * - RV-3
      - a fault in header word 1 or 4 in the RAM and in the copy left the erased context
        without a trusted PRB number, sequence number or channel entry, so the PRB's tokens
        could wait until an abort
      - low
      - a second flop copy of the identity fields (``job.seq``, ``prb``, ``chan_entry``) with
-       its own parity, so any two faults in one header word are survived
+       its own parity. Replaced by the naming from the order of the REs (RL-1)
      - ``search_fe_header.test_header_untrusted_identity``
    * - RV-4
      - the recompute table of the preprocessing document gave 339 cycles for an 8-layer
@@ -354,3 +353,166 @@ A name such as ``search_fe.test_recompute_cap_late`` is one case of a test.
        has ended, and a flush with three entries taken, with the writer keeping its entry or
        idle and the engine done or not
      - ``recompute_kept``
+
+Review of the release changes
+-----------------------------
+
+The release fixed four faults that held it back and removed state that the search did not need.
+Rows RL-1 to RL-6 give each change with the failing case of the design before it. The changed
+design was then reviewed once more against the requirements and the documents alone, and rows
+R-1 to R-12 are its findings. Figures name the test that measured them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RL-1
+     - three errors in one state header word (the RAM word, its flop copy and the identity
+       copy) left the PRB without a name. Its REs waited for an abort, a fault in the
+       channel-entry bits kept the channel entry, so ``STATUS.IDLE`` stayed 0, and two flips
+       in the RAM word alone passed parity and gave wrong LLRs
+     - high
+     - a header word is untrusted when it fails parity in the RAM and in the copy, or passes
+       in both and the two differ. Such a PRB is named from the order of its REs (the first
+       RE with state at the head of the front end), erased, logged with that name, and its
+       channel entry is released by name. The identity copy is gone, and the state buffer
+       refuses the commit of an entry whose writes began before an abort
+     - ``search_fe_header``, ``state_buf``, ``ingest_normal.test_free_by_name``,
+       ``top_header_one_bit``, ``top_header_two_bits``, ``top_header_three_bits``,
+       ``top_header_all_bits``
+   * - RL-2
+     - a state parity hit on the head entry while the state buffer is full and tdm_lll holds
+       a heavy PRB waited for the whole recompute of the head PRB. With a recompute of 852
+       engine cycles it added 2,024 cycles (``recompute_full``). An abort during a redo write
+       could also send a word marked as a redo write after the abort had freed every entry
+     - medium
+     - a redo entry is written in three passes: the unreduced words while the engine
+       reduces, the rotated words during the final size reduction and the rest after the
+       result. A redo entry of an ended job is dropped without a word. The PRBs of the engine
+       and the writer are still dropped at the flush, because their replays end before the
+       state buffer can take them
+     - ``recompute_full`` (at most 1,801 cycles), ``top_parity_full_buffer``,
+       ``top_parity_full_buffer_late``, ``top_parity_full_buffer_slow``,
+       ``top_abort_recompute``, ``top_parity_twice``
+   * - RL-3
+     - two ill-conditioned 8x8 64QAM channels at 23 dB (condition numbers 135 and 284) lost
+       24 to 28 of the 48 bits of 4 REs, against no error in floating point. The QR column
+       update removed the projection rounded to the format of ``R``, which left part of every
+       earlier unit column in the last one, and the noise on the last component of ``y0``
+       rose to 7 to 9 times the channel noise
+     - high
+     - the update removes the projection with two more fraction bits (s20.14), and the
+       floating-point QR takes the pivot floor of the bit-true one (numerics document,
+       section "Sorted modified Gram-Schmidt")
+     - ``qr``, ``model``, ``top_accuracy_draws``, ``make accuracy``
+   * - RL-4
+     - the quarter products of the gain mantissa and the distance in the LLR soft output, 20
+       by 12 bits, missed the clock by 200.3 ps before layout and by about 100 ps with their
+       nets buffered, because the final add of each product is a carry chain as long as the
+       product and the operand registers drove many loads
+     - medium
+     - the distance is saturated to 27 bits ahead of the gain, which changes no LLR because
+       27 bits reach the largest clip at the smallest gain. The product is formed from nine 9
+       by 8 bit parts with a carry-save sum, and each operand register drives one product.
+       The LLR unit is 3 cycles longer
+     - ``llr.test_distance_saturation``, ``model`` (gain tests), layout of ``llr_gain``,
+       ``make synth``
+   * - RL-5
+     - the search held state that the job does not need: a copy of the enumerator's parents
+       one cycle late (8,480 registers) and 50 bits of job parameters in every token past the
+       front end
+     - low
+     - the parents register is loaded one cycle after the start, and the search pipeline
+       keeps the job fields in one table by sequence number, written as a token enters and
+       read when a stage starts a token
+     - ``search_pipe``, ``search_pipe_small``, ``bank_tag``, ``make formal``,
+       ``make throughput``, ``make synth-search-parts``
+   * - RL-6
+     - synthesis merged the four per-group copies of the QR projection into one register that
+       drove all 16 rows of the column pipeline, and the synthesis of ``tdm_qr_column`` alone
+       missed the clock by 142 ps on that net
+     - low
+     - the copies are kept apart in synthesis. The same run then misses by 90 ps inside the
+       dot products of a row, which is listed
+     - layout of ``qr_column_row``, synthesis of ``tdm_qr_column`` alone
+   * - R-1
+     - one flip in a state header word in the RAM and two in its copy (or two and one) pass
+       as a repaired or good word. With PRB bits flipped, the context is named for another PRB
+       and the REs wait for an abort. With channel-entry bits flipped, the PRB is recomputed
+       from another PRB's channel and leaves with wrong LLRs
+     - high
+     - OPEN_R1
+     - ``search_fe_header_mixed``, ``top_header_mixed``
+   * - R-2
+     - no rule for a header that becomes untrusted on a later read, after the entry's context
+       exists
+     - low
+     - the context keeps its name, and the loader erases the PRB from the consumer whose load
+       resumes (search document, section "Parity recovery")
+     - ``search_fe_header.test_header_untrusted_after_recompute``
+   * - R-3
+     - flag 7 of an untrusted PRB was stated three ways
+     - low
+     - set only when a recompute of that entry was requested (interface and search documents)
+     - ``search_fe_header``
+   * - R-4
+     - an abort before an untrusted PRB is named loses its parity event
+     - low
+     - documented: the entry is abandoned and no event is reported
+     - none, documented only
+   * - R-5
+     - the loader's rules for an entry of an ended job can never act once the state buffer
+       refuses such commits
+     - low
+     - documented. The rules are kept and exercised by the unit testbench
+     - ``search_fe``
+   * - R-6
+     - no rule for a header word that passes in the RAM and fails in its copy
+     - low
+     - the RAM word is returned with ``perr`` low (preprocessing document, section "State
+       buffer")
+     - ``state_buf.test_header_copy``
+   * - R-7
+     - the known issues, row RV-3 and the architecture's error table still described the
+       removed identity copy
+     - low
+     - documents corrected
+     - none, documents only
+   * - R-8
+     - the architecture still described job parameters in every token, and the job table gave
+       no order between its write and a stage's read when a later job reuses a sequence number
+     - low
+     - documents corrected. The table is written when the pipeline takes a token, which
+       reaches stage 15 only through a register, so the write comes first
+     - ``search_pipe`` (``a_seq_kept``)
+   * - R-9
+     - the reuse of a sequence number rests on the job's record being written after its last
+       token, and a flushed job gets its record at once
+     - low
+     - none needed: tdm_ingest takes the job of an RE only from its queue of jobs that the
+       channel side has started, so a flushed job has no tokens
+     - ``top_abort_held``, ``top_queue_ring_abort``
+   * - R-10
+     - RV-2 gave ``recompute_heavy`` as failing, against the known issues and the
+       preprocessing document
+     - low
+     - RV-2 corrected
+     - ``recompute_heavy``
+   * - R-11
+     - two repairable parity hits on consecutive entries were estimated at 1,900 to 2,400
+       cycles added together, and no rule said how such hits are measured
+     - medium
+     - measured together, 2,060 cycles with the three-pass redo write. Listed in the known
+       issues as a failing test
+     - ``top_parity_two_entries`` (fails)
+   * - R-12
+     - the documents gave two bits for the injection of the state buffer
+     - low
+     - ``INJECT`` bit 2 drives bit 0 of the buffer's own ``ctl.inject`` (preprocessing
+       document)
+     - ``top_parity_state``

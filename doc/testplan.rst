@@ -264,6 +264,46 @@ Top-level tests
        job model without the simulator, with outputs that break a rule rejected
      - recomputed, capped and erased PRB
      - RV-1, RV-2
+   * - ``top_accuracy_draws``
+     - the two ill-conditioned 8x8 64QAM draws of the directed case
+       ``dv/tests/cases/accuracy_8x8_64qam_23db.json`` as one 2-PRB job, each draw's 16 REs
+       repeated to fill the PRB, with no RE tightened. Every RE is checked bit-exact, and the
+       hard decisions of each draw's 16 REs must equal those of the floating-point detector
+     - ill-conditioned channels through the QR column update
+     - RL-3
+   * - ``top_header_one_bit``, ``top_header_two_bits``, ``top_header_three_bits``,
+       ``top_header_all_bits``
+     - a clean 2-PRB job, then for each header word of PRB 31's state entry alone and for all
+       five together, the same job with 1, 2, 3 or every bit flipped in the RAM word and its
+       flop copy in the cycle the entry commits, then an 8-layer job. PRB 31 must leave
+       erased exactly once, one log entry must name it and its tag, the block must be idle
+       within 2,000 cycles of the parity event, and the other PRBs must be bit-exact. A cycle
+       watchdog aborts a job that is not idle 10,000 cycles after its data, so a hang fails the
+       case rather than the run
+     - untrusted header, naming from the order of the REs, release of the channel entry by
+       name
+     - RL-1
+   * - ``top_header_mixed``
+     - as the header tests, with one flip in one store and two in the other, on the PRB,
+       channel-entry, sequence-number and tag bits. Fails, and is listed in the known issues
+     - flips split between the RAM word and its copy
+     - R-1
+   * - ``top_parity_full_buffer``, ``top_parity_full_buffer_late``,
+       ``top_parity_full_buffer_slow``
+     - an 8-PRB 8x8 64QAM job at delta 0.99 and swap cap 255, with the output held until
+       tdm_lll stops, so that four entries fill the state buffer, the writer holds a PRB and
+       the engine a 63-swap PRB. A T word of the oldest entry is hit, and the test fails
+       unless the event comes with the buffer full. The variants hit after the engine is done,
+       395 cycles before it is done, and on the PRB with the slowest capped recompute found.
+       The added idle time against a clean run with the same hold is the recovery figure
+     - parity hit with no free state entry, replay of the engine's and the writer's PRBs
+     - RL-2
+   * - ``top_parity_two_entries``
+     - the throughput point on 10 PRBs with the state buffer full, and hits on the front-end
+       words of two consecutive entries, measured together. Fails at 2,060 cycles, and is
+       listed in the known issues
+     - two recomputes one after the other
+     - R-11
    * - throughput run
      - the full 273-PRB 8x8 64QAM job at 23 dB with the operating C, no pauses
      - cycles per vector, preprocessing cycles per PRB, no tightened RE
@@ -404,8 +444,9 @@ from an independent implementation.
        after it, requests in the same cycle, sequence number reuse, repeated tags and the
        timing of the abort response
    * - ``ingest_normal``
-     - jobs of several PRB ranges with random gaps and ready, and a channel stream that
-       finishes several jobs before the RE stream starts
+     - jobs of several PRB ranges with random gaps and ready, a channel stream that
+       finishes several jobs before the RE stream starts, and the release of a channel entry
+       by job and PRB
    * - ``ingest_framing_ch``, ``ingest_framing_re``
      - every framing fault on the channel stream and on the RE stream against the framing
        rules of the model
@@ -439,8 +480,9 @@ from an independent implementation.
      - ``tdm_state_buf`` against a Python model of its entries under random writes,
        commits, reads, pops, invalidations, redo writes, drops and parity flips, with a
        fast, a busy and a slow reader and aborts. Every bit of every header word flipped in
-       the RAM must be repaired from the flop copy, and a copy that fails its own check
-       must repair nothing
+       the RAM must be repaired from the flop copy, a copy that fails its own check must
+       repair nothing, a copy that differs from a RAM word that passes must make the word
+       untrusted, and an entry whose writes began before an abort must not commit
    * - ``recompute``
      - tdm_qr, tdm_lll and tdm_state_buf on the recompute path against the model: a
        recompute with the buffer full, with a result waiting in tdm_qr, in mid-reduction,
@@ -451,6 +493,13 @@ from an independent implementation.
    * - ``recompute_heavy``
      - the same hit while the entry of the heavy PRB is being written. The entry must be
        kept, with no delay added
+   * - ``recompute_full``
+     - a parity hit on the oldest entry with the state buffer full, the writer holding a PRB
+       and tdm_lll reducing a heavy PRB at swap cap 255, with the engine late in its reduction
+       or done, with tdm_qr busy, and with the slowest capped recompute found in 3,000 drawn
+       channels (852 engine cycles). The delay that the hit adds to the first cycle in which
+       tdm_qr, tdm_lll and the state buffer are idle must stay within 2,000 cycles (at most
+       1,801)
    * - ``recompute_kept``
      - flushes while tdm_lll keeps PRBs: a second flush while the entry being written and
        the engine PRB are both kept, a recompute result whose job has ended, and a flush
@@ -467,7 +516,13 @@ from an independent implementation.
    * - ``search_fe_header``
      - the front end on the real state buffer, with each bit of each of the 5 header words
        flipped in the RAM, header words that fail in the RAM and in the copy, identity
-       bits that fail in both, and an untrusted header of an ended job
+       bits that fail in both, 1, 2, 3 and all bits of every header word in the RAM, the
+       copy or both, a header that fails after a recompute, and an untrusted header of an
+       ended job. The PRB must be named from the order of its REs, erased and released by
+       name
+   * - ``search_fe_header_mixed``
+     - the same front end with one flip in the RAM word and two in its copy, and two and
+       one, on the PRB and channel-entry bits. Fails, and is listed in the known issues
    * - ``search_pipe``, ``search_pipe_small``, ``search_pipe_small_macros``
      - the stages against the model's search at full size, at ``LEVELS`` 4 and ``M_MAX``
        2, and at that size on the RAM macro models: every layer count and modulation mix,
