@@ -71,6 +71,8 @@ module tdm_search_fe
   logic alloc_bank;
   tdm_state_hdr_t alloc_hdr;
   logic alloc_unnamed;
+  logic alloc_repair;
+  logic refresh;
   logic name_valid;
   logic fe_set;
   logic fe_set_erase;
@@ -143,6 +145,8 @@ module tdm_search_fe
     .alloc_bank    (alloc_bank),
     .alloc_hdr     (alloc_hdr),
     .alloc_unnamed (alloc_unnamed),
+    .alloc_repair  (alloc_repair),
+    .refresh       (refresh),
     .name_valid    (name_valid),
     .name_seq      (re.job.seq),
     .name_tag      (re.job.tag),
@@ -244,12 +248,24 @@ module tdm_search_fe
       if (alloc) begin
         contexts[alloc_bank].alloc <= 1'b1;
         contexts[alloc_bank].fe_loaded <= 1'b0;
-        contexts[alloc_bank].erased <= alloc_hdr.info.flags.erased || alloc_unnamed;
+        contexts[alloc_bank].erased <= !alloc_repair
+                                     && (alloc_hdr.info.flags.erased || alloc_unnamed);
         contexts[alloc_bank].unnamed <= alloc_unnamed;
         contexts[alloc_bank].seq <= alloc_hdr.info.job.seq;
         contexts[alloc_bank].prb <= alloc_hdr.info.prb;
-        contexts[alloc_bank].prb_flags <= alloc_unnamed ? '{erased: 1'b1, default: 1'b0}
-                                                        : alloc_hdr.info.flags;
+        if (alloc_repair) begin
+          contexts[alloc_bank].prb_flags <= '0;
+        end else if (alloc_unnamed) begin
+          contexts[alloc_bank].prb_flags <= '{erased: 1'b1, default: 1'b0};
+        end else begin
+          contexts[alloc_bank].prb_flags <= alloc_hdr.info.flags;
+        end
+      end
+
+      // Take the flags of a repaired header from its recomputed entry
+      if (refresh) begin
+        contexts[current_bank].erased <= alloc_hdr.info.flags.erased;
+        contexts[current_bank].prb_flags <= alloc_hdr.info.flags;
       end
       if (name_valid) begin
         contexts[head_pointer].unnamed <= 1'b0;

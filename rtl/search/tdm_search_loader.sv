@@ -22,6 +22,8 @@ module tdm_search_loader
   output logic                         alloc_bank,
   output tdm_state_hdr_t               alloc_hdr,
   output logic                         alloc_unnamed,
+  output logic                         alloc_repair,
+  output logic                         refresh,
   input  logic                         name_valid,
   input  logic [SEQ_W-1:0]             name_seq,
   input  logic [TAG_W-1:0]             name_tag,
@@ -108,11 +110,13 @@ module tdm_search_loader
   logic error;
   logic untrusted;
   logic seq_lost;
-  logic by_order;
+  logic repairing;
+  logic refresh_pending;
+  logic name_differs;
+  logic header_differs;
   logic [SEQ_W-1:0] entry_seq;
   logic [TAG_W-1:0] entry_tag;
   logic [PRB_W-1:0] entry_prb;
-  logic [CH_ENTRY_W-1:0] entry_chan;
   logic decide_hit;
   logic word_hit;
   logic naming;
@@ -145,6 +149,8 @@ module tdm_search_loader
   assign header_recompute_capped = header_flat[RECOMPUTE_CAPPED_BIT];
   assign unused_header = ^header_flat[HDR_USED*SWORD_W-1:RECOMPUTE_CAPPED_BIT+1];
   assign live_ended = ended[header.info.job.seq] && !seq_lost;
+  assign name_differs = (name_seq != header.info.job.seq) || (name_prb != header.info.prb);
+  assign header_differs = (entry_seq != header.info.job.seq) || (entry_prb != header.info.prb);
 
   // Words of each consumer
   always_comb begin
@@ -291,7 +297,8 @@ module tdm_search_loader
       error <= 1'b0;
       untrusted <= 1'b0;
       seq_lost <= 1'b0;
-      by_order <= 1'b0;
+      repairing <= 1'b0;
+      refresh_pending <= 1'b0;
       abandon <= 1'b0;
       first_recompute_capped <= 1'b0;
     end else if (abort) begin
@@ -309,7 +316,8 @@ module tdm_search_loader
       error <= 1'b0;
       untrusted <= 1'b0;
       seq_lost <= 1'b0;
-      by_order <= 1'b0;
+      repairing <= 1'b0;
+      refresh_pending <= 1'b0;
     end else begin
       if (retire && state_rd.perr && !discard) begin
         error <= 1'b1;
@@ -347,8 +355,15 @@ module tdm_search_loader
         end
 
         DECIDE: begin
-          if (error && !hits && !untrusted) begin
+          refresh_pending <= 1'b0;
+          if (error && !hits && !untrusted && live_ended) begin
             state <= DRAIN;
+          end else if (error && !hits && !untrusted) begin
+            // Name a repaired header from the order of the REs before its recompute, because
+            // the copy may hold an even number of flips in its identity fields
+            error <= 1'b0;
+            repairing <= 1'b1;
+            state <= ALLOCATE;
           end else if (error && live_ended && !allocated) begin
             error <= 1'b0;
             state <= DROP;
@@ -365,7 +380,12 @@ module tdm_search_loader
             // hold the first one, so the PRB is erased from the failing consumer on
             erase_mode <= 1'b1;
             state <= BANK_WAIT;
+          end else if (allocated && header_differs) begin
+            // A clean header read again must still name the PRB of its context
+            erase_mode <= 1'b1;
+            state <= BANK_WAIT;
           end else if (allocated) begin
+            erase_mode <= erase_mode || (refresh_pending && header.info.flags.erased);
             state <= BANK_WAIT;
           end else if (live_ended) begin
             state <= DROP;
@@ -379,16 +399,14 @@ module tdm_search_loader
             allocated <= 1'b1;
             bank <= next_bank;
             next_bank <= !next_bank;
-            erase_mode <= erase_mode || header.info.flags.erased;
+            erase_mode <= erase_mode || (header.info.flags.erased && !repairing);
             consumer <= CONSUMER_W'(FE);
             segment <= '0;
             word <= '0;
-            by_order <= untrusted;
             entry_seq <= header.info.job.seq;
             entry_tag <= header.info.job.tag;
             entry_prb <= header.info.prb;
-            entry_chan <= header.info.chan_entry;
-            state <= untrusted ? NAME_WAIT : BANK_WAIT;
+            state <= (untrusted || repairing) ? NAME_WAIT : BANK_WAIT;
           end
         end
 
@@ -399,7 +417,17 @@ module tdm_search_loader
             entry_seq <= name_seq;
             entry_tag <= name_tag;
             entry_prb <= name_prb;
-            state <= BANK_WAIT;
+            repairing <= 1'b0;
+            if (repairing && !name_differs) begin
+              hits <= 1'b1;
+              first_recompute_capped <= header_recompute_capped;
+              refresh_pending <= 1'b1;
+              state <= INVALIDATE;
+            end else begin
+              // Erase a repaired header that names another PRB
+              erase_mode <= 1'b1;
+              state <= BANK_WAIT;
+            end
           end
         end
 
@@ -485,8 +513,7 @@ module tdm_search_loader
             allocated <= 1'b0;
             hits <= 1'b0;
             erase_mode <= 1'b0;
-            by_order <= 1'b0;
-            consumer <= '0;
+                  consumer <= '0;
           end
         end
 
@@ -512,23 +539,25 @@ module tdm_search_loader
   assign state_rd.invalidate = !abort && (state == INVALIDATE);
   assign chan_free_o.valid = !abort && (state == RELEASE);
 
-  // Release the channel entry by its number, or by the PRB's name when the header was not read
+  // Release the channel entry by the PRB's name, so that no header field picks the entry
   always_comb begin
     chan_free_o.data = '0;
-    if (by_order) begin
-      chan_free_o.data.by_name = 1'b1;
-      chan_free_o.data.seq = entry_seq;
-      chan_free_o.data.prb = entry_prb;
-    end else begin
-      chan_free_o.data.entry = entry_chan;
-    end
+    chan_free_o.data.by_name = 1'b1;
+    chan_free_o.data.seq = entry_seq;
+    chan_free_o.data.prb = entry_prb;
   end
 
-  // Recompute request for the PRB that failed its parity check
+  // Recompute request for the PRB that failed its parity check, named by its context once it
+  // has one
   always_comb begin
     tdm_prb_info_t request;
     request = header.info;
     request.recompute = 1'b1;
+    if (allocated) begin
+      request.job.seq = entry_seq;
+      request.job.tag = entry_tag;
+      request.prb = entry_prb;
+    end
     recompute_o.data = request;
   end
   assign recompute_o.valid = (state == REQUEST);
@@ -537,20 +566,23 @@ module tdm_search_loader
   assign alloc = !abort && (state == ALLOCATE) && slot_free;
   assign alloc_bank = next_bank;
   assign alloc_hdr = header;
-  assign alloc_unnamed = untrusted;
+  assign alloc_unnamed = untrusted || repairing;
+  assign alloc_repair = repairing;
+  assign refresh = !abort && (state == DECIDE) && refresh_pending && !error && !header_differs;
   assign recomputed = hits && allocated;
   assign current_bank = bank;
   assign active = (state != IDLE) && (state != HEADER_READ) && (state != HEADER_WAIT);
   assign header_pending = (state == HEADER_READ) || (state == HEADER_WAIT)
                        || ((state == IDLE) && state_rd.avail);
 
-  // Parity event, one for each pass over the entry. A hit on a header word is reported once the
-  // whole header is in, and an untrusted one once the front end has named its PRB. A hit on a
-  // later word is reported at once, and the entry is named by then.
+  // Parity event, one for each pass over the entry. A hit on a header word of an entry without
+  // a context is reported once the front end has named its PRB, and one on an entry of an
+  // ended job once the whole header is in. A hit on a later word is reported at once, and the
+  // entry is named by then.
   assign naming = (state == NAME_WAIT);
   assign word_hit = retire && !retired.header && state_rd.perr && !error && !discard;
   assign decide_hit = (state == DECIDE) && error && !abort
-                   && !(untrusted && !allocated && !live_ended);
+                   && !(!allocated && !live_ended && (untrusted || !hits));
 
   always_comb begin
     parity_hit = 1'b0;

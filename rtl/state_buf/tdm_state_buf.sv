@@ -185,15 +185,16 @@ module tdm_state_buf
   end
 
   // Replace a failing header word by its copy when the copy passes its own check. A header
-  // word that passes in the RAM and in the copy but differs holds an even number of flips in
-  // one of them, so it is reported as an error that the copy cannot repair.
+  // word is clean only when both pass and are equal. A RAM word that passes while its copy
+  // fails, or differs from a good copy, may hold an even number of flips, so it is reported
+  // as an error that the copy cannot repair.
   assign ram_error = ^ram_rdata;
   assign copy_good = !(^copy_word);
   assign copy_differs = ram_rdata[SWORD_W-1:0] != copy_word[SWORD_W-1:0];
 
   always_ff @(posedge clk) begin
     if (read_pending) begin
-      read_error <= ram_error || (header_pending && copy_good && copy_differs);
+      read_error <= ram_error || (header_pending && (!copy_good || copy_differs));
       read_repaired <= ram_error && header_pending && copy_good;
       if (ram_error && header_pending && copy_good) begin
         read_data <= copy_word[SWORD_W-1:0];

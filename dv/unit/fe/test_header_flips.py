@@ -179,16 +179,8 @@ async def run_flips(dut, seed, flips, untrusted=()):
                   len(flips), len(expected), len(untrusted))
 
 
-def name_free(seq, prb):
-    """Channel entry release by the PRB's name, as tdm_chan_free_t packs it."""
-    return (1 << 16) | (seq << 12) | (prb << 3)
-
-
 def expect_untrusted(bench, job, prb):
-    """A PRB whose header cannot be read leaves erased with only the erased PRB flag, and its
-    channel entry goes back by the PRB's name."""
-    chan_entry, seq = bench.expected_free[-1]
-    bench.expected_free[-1] = (name_free(seq, prb), seq)
+    """A PRB whose header cannot be read leaves erased with only the erased PRB flag."""
     for token in bench.expected_tokens:
         if token["prb"] == prb and token["tag"] == job.tag:
             token["prb_flags"] = {"erased": 1, "rank_def": 0, "capped": 0, "recomputed": 0}
@@ -322,8 +314,8 @@ def bit_mask(bits):
 
 def word_patterns(rng, word):
     """Corruptions of one header word and the outcome that the parity rule gives each: a word
-    that fails in the RAM alone is repaired, one that fails only in the copy reads clean, and
-    one that fails in both, or passes in both and differs, is untrusted."""
+    that fails in the RAM alone is repaired, and one that fails in the copy, or passes in both
+    and differs, is untrusted, because the RAM word may hold an even number of flips."""
     pool = list(IDENTITY_BITS.get(word, range(WORD_BITS)))
 
     def pick(count):
@@ -343,7 +335,7 @@ def word_patterns(rng, word):
         ("all bits in the RAM and the copy", [(word, ALL_BITS, ALL_BITS)], "untrusted"),
         ("3 bits in the RAM", [(word, bit_mask(pick(3)), 0)], "repaired"),
         ("all bits in the RAM", [(word, ALL_BITS, 0)], "repaired"),
-        ("1 bit in the copy", [(word, 0, bit_mask([one]))], "clean"),
+        ("1 bit in the copy", [(word, 0, bit_mask([one]))], "untrusted"),
     ]
 
 

@@ -364,6 +364,11 @@ def zero_prb_flags():
     return {"erased": 0, "rank_def": 0, "capped": 0, "recomputed": 0}
 
 
+def name_free(seq, prb):
+    """Channel entry release by the PRB's name, as tdm_chan_free_t packs it."""
+    return (1 << 16) | (seq << 12) | (prb << 3)
+
+
 def add_prb(bench, rng, job, prb, count, bank, chan_entry, first_prb=False, last_prb=False,
             header_erased=False, erased_res=(), hits=(), second_hit=False, erase_from=None,
             hold=0, after_abort=False, with_res=True, adjust=None, ys=None, heavy=None):
@@ -408,7 +413,7 @@ def add_prb(bench, rng, job, prb, count, bank, chan_entry, first_prb=False, last
                             prb, state.swaps)
         if heavy == "redo":
             state, flags, words = redo, redo_flags, redo_words
-    bench.expected_free.append((chan_entry, job.seq))
+    bench.expected_free.append((name_free(job.seq, prb), job.seq))
     tag = (job.seq << 9) | prb
     erase_banks = header_erased or second_hit
     prb_flags = dict(flags)

@@ -316,7 +316,7 @@ def flip_copy(dut, entry, address, bit, mask=None):
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_header_copy(dut):
     """Every bit of every header word flipped in the RAM is repaired from the copy, and a copy
-    that fails its own check repairs nothing."""
+    that fails its own check leaves the word reported and unrepaired."""
     Clock(dut.clk, 2, unit="ns").start()
     for name, value in IDLE.items():
         getattr(dut, name).value = value
@@ -363,14 +363,14 @@ async def test_header_copy(dut):
         flip_ram(dut, head, address, 5)
         await RisingEdge(dut.clk)
 
-    # A copy that fails its check: the RAM word passes alone, and a double error is reported
-    # and not repaired
+    # Report a copy that fails its check, because the RAM word may hold two flips, and report
+    # a failure in both stores too, neither of them repaired
     for address in range(HDR_WORDS):
         bit = rng.randrange(WORD_BITS)
         flip_copy(dut, head, address, bit)
         await RisingEdge(dut.clk)
         got = await read_word(dut, address)
-        assert got == (words[address], 0, 0), f"header word {address} with a bad copy: {got}"
+        assert got == (words[address], 1, 0), f"header word {address} with a bad copy: {got}"
         flip_ram(dut, head, address, 3)
         await RisingEdge(dut.clk)
         got = await read_word(dut, address)
