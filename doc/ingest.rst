@@ -54,8 +54,8 @@ holds an entry that is never written, so the front end can return every record's
 on ``chan_free_i`` in the same way. An entry is free again only when ``chan_free_i`` returns it.
 An index that is not held is ignored. A release with ``by_name`` set names the PRB by its
 ``{seq, prb}`` instead of its index, and frees the entry of that name that is held and not
-waiting for an ended job. The front end releases by name when it could not read the entry's
-state header.
+waiting for an ended job. The front end releases every entry by name, so a state header
+with a wrong ``chan_entry`` can never free another PRB's entry.
 
 Channel read port and arbitration
 ---------------------------------

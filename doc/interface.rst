@@ -942,27 +942,25 @@ A write to ``INJECT`` with bit 0 set arms the channel buffer, bit 1 the RE buffe
 the state buffer. An armed buffer inverts the parity of the next word written to it and is
 then disarmed, so the error shows when that word is read. Arming a buffer that is already
 armed has no further effect. This lets you exercise the recovery paths in silicon. A
-state-buffer error is recovered by a recompute of the PRB, and the request takes the PRB
-from a copy of the entry header that the buffer keeps in flops, never from a header word
-read with an error. The log entry of the hit names the job tag and PRB of the entry whose
-word failed.
+state-buffer error is recovered by a recompute of the PRB. The buffer keeps a copy of the
+entry header in flops, and a header word that fails in the RAM is read from the copy when
+the copy passes. The job and PRB of the request are then taken from the first RE of the PRB
+that reaches the search, and the PRB is erased instead when they differ from the copy's.
+The log entry of the hit names the job tag and PRB of the entry whose word failed.
 
-When a header word fails its check in the RAM and in the copy, or passes in both but the
-two differ, the header cannot be trusted, and the PRB is erased instead. Its REs carry flag
+When a header word fails its check in the copy, or passes in the RAM and in the copy but
+the two differ, the header cannot be trusted, and the PRB is erased instead. Its REs carry flag
 8 with flags 5 and 6 clear, and with flag 7 only when a recompute of the PRB itself had
 already been requested, so never for a PRB replayed behind another PRB's recompute. Each of
 them leaves once. The job and PRB of such a PRB are taken from the order in which PRBs reach
 the search, never from the entry, so an unreadable header cannot hold up its REs. Its log
 entry is written when the first RE of the PRB reaches the search, and none is written when
-the job is aborted before that. A header word that passes in the RAM and fails only in its
-copy is read from the RAM, and it raises no event.
+the job is aborted before that. Every channel entry is returned to tdm_ingest by the
+PRB's job and number, never by the entry number held in the header.
 
-Parity is kept per word, so some patterns of three or more flips in one header word are
-taken for a single error. An even number of flips that is the same in the RAM word and in
-its copy is not detected. One flip in the RAM word with two in the copy is repaired from the
-wrong copy, and two flips in the RAM word with one in the copy read as a good word. When that word names another
-PRB, its REs wait until you abort the job, and when it holds another channel entry, the PRB
-is recomputed from another PRB's channel. The known issues list gives these cases.
+Parity is kept per word, so an even number of flips that is the same in the RAM word and in
+its copy is not detected. One flip in the RAM word with two in the channel entry of the copy
+makes the recompute read another PRB's channel. The known issues list gives these cases.
 
 A PRB is also erased after a recompute (flags 7 and 8) when the cap of 16 swaps ended its
 loop below ``swap_cap`` and part of the search had already been loaded with the first

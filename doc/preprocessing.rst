@@ -404,9 +404,9 @@ The header words (offsets 0 to 4) of every entry are also kept in flops, 37 bits
 their own parity, written by the same writes as the RAM. A header word read from the RAM
 with a parity error is replaced by its copy when the copy passes its own check. The copy
 always holds the true parity, so an injected flip reaches the RAM word only. A header word
-that passes in the RAM and in the copy but differs from it is reported with ``perr`` and
-is not repaired, because one of the two holds an even number of flips. A header word that
-passes in the RAM and fails in the copy is returned from the RAM with ``perr`` low.
+is clean only when the RAM word and the copy both pass and are equal. A header word that
+passes in the RAM and fails in the copy, or passes in both and differs, is reported with
+``perr`` and is not repaired, because the RAM word may hold an even number of flips.
 
 Write port
 ~~~~~~~~~~

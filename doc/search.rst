@@ -178,9 +178,9 @@ A word read with ``perr`` is not written. The loader raises ``EV_PARITY_STATE``,
 its reads to return, invalidates the entry and sends the header's ``tdm_prb_info_t`` with
 ``recompute = 1`` on ``recompute_o``. The event is raised once for each pass over the entry,
 so a second hit on a recomputed entry raises a second event. A hit on a header word is
-reported when the whole header has been read, with the tag and PRB of the repaired header,
-and a hit on a later word is reported at once, with the name that the entry was given when
-its context was allocated. When the entry is available again it reads the header again and
+reported when the front end names the PRB (see below), with that name, and a hit on a later
+word is reported at once, with the name that the entry was given when its context was
+allocated. When the entry is available again it reads the header again and
 resumes with the consumer that failed. Consumers loaded before the hit keep their banks,
 because a recompute gives the same words unless the recompute cap ended its reduction. A
 second hit on the same entry erases the PRB from the failing consumer on. That consumer and
@@ -201,18 +201,30 @@ exactly as on a second hit, when all of these hold:
 When no consumer was loaded before the hit (a hit on a header word or on the front end's
 words), the recomputed entry is loaded from the start and the PRB is not erased.
 
-The request must name the PRB that was hit, so it never comes from a header word that the
-error could have changed. ``tdm_state_buf`` keeps a copy of the header words of every entry
-in flops, written by the same writes as the RAM and with its own parity bit per word. When
-a header word fails its parity check and its copy passes, the buffer returns the copy with
-``perr`` and ``repaired`` high. The loader reads the whole header even after a hit and keeps
-the header words read with ``perr``, which are then the copy.
+The request must name the PRB that was hit, so its identity never comes from a header word
+that failed anywhere. ``tdm_state_buf`` keeps a copy of the header words of every entry in
+flops, written by the same writes as the RAM and with its own parity bit per word. A header
+word is clean only when the RAM word and its copy both pass and are equal. When the RAM word
+fails and its copy passes, the buffer returns the copy with ``perr`` and ``repaired`` high.
+The loader reads the whole header even after a hit and keeps the header words read with
+``perr``, which are then the copy.
 
-The header cannot be trusted when a header word fails in the RAM and in the copy, or when
-both pass and differ, which is how an even number of flips in one of them shows. The buffer
-then returns ``perr`` with ``repaired`` low. The loader sends no request and erases the PRB
-as on a second hit, from the consumer being loaded on. An entry whose job has ended is popped
-instead, provided that header word 4, which holds ``job.seq``, was read intact.
+The copy can hold an even number of flips, so a repaired header is named from the order of
+the work as well (see below). The loader allocates its context as unnamed but not erased and
+waits for the front end to name it. When the name matches ``job.seq`` and ``prb`` of the
+repaired header, the loader invalidates the entry and sends the request with the name's
+``job.seq``, ``job.tag`` and ``prb``. The recomputed header is read again and must name the
+same PRB, and the front end takes the PRB flags from it. When the name differs, no request
+is sent and the PRB is erased as for an untrusted header. The recompute of a repaired header
+therefore starts only once the REs of the PRB before it have left the front end.
+
+The header cannot be trusted when a header word fails in the RAM and in the copy, passes in
+the RAM and fails in the copy, or passes in both and differs, which is how an even number of
+flips in one of them shows. The buffer then returns ``perr`` with ``repaired`` low. The
+loader sends no request and erases the PRB as on a second hit, from the consumer being
+loaded on. An entry whose job has ended is popped instead, provided that header word 4, which
+holds ``job.seq``, was read intact. A repaired header of an ended job is not named and gets
+its request at once, so that the entry can be popped once the request is taken.
 
 No field of such a header is used to name the PRB, because the errors could have changed
 any of them. The PRB is named from the order of the work instead. Entries reach the loader in PRB order, and
@@ -221,18 +233,22 @@ with state that meets the erased context at the head of the front end belongs to
 loader allocates the context as unnamed and erased, with the ``erased`` PRB flag alone, and
 waits. The front end copies ``job.seq`` and ``prb`` of that RE into the context, and the
 loader takes them with ``job.tag`` for the banks of the later consumers, for
-``EV_PARITY_STATE`` and for the release of the channel entry. The release carries the PRB's
-``{seq, prb}`` with ``by_name`` set, and ``tdm_ingest`` frees the live channel entry of that
-name. Every RE of the PRB then leaves once, erased, and the next entry is loaded as usual.
+``EV_PARITY_STATE`` and for the release of the channel entry. Every RE of the PRB then
+leaves once, erased, and the next entry is loaded as usual.
 When the job is aborted before the PRB is named, the entry is abandoned and no event is
 reported for it.
 
 A header can also become untrusted on a later read of an entry that already has its context,
 after a recompute requested for a hit on a data word. The context then keeps the name that it
 was given, and the loader erases the PRB from the consumer whose load resumes, as on a second
-hit. The channel entry is released by the number read with the first header, and the tokens
-that have already passed the front end keep the flags of that header. A parity error in the
-header words that ``tdm_llr`` loads is handled as a hit on a data word.
+hit. A clean header read again that names another PRB than its context is erased in the
+same way. The tokens that have already passed the front end keep the flags of the first
+header. A parity error in the header words that ``tdm_llr`` loads is handled as a hit on a
+data word.
+
+Every channel entry is released by name. The release carries the ``{seq, prb}`` of the
+entry's context with ``by_name`` set, and ``tdm_ingest`` frees the live channel entry of that
+name, so the ``chan_entry`` field of a header never picks the entry that is released.
 
 The rule relies on every entry in the buffer belonging to a live PRB. An abort frees every
 entry, and ``tdm_state_buf`` refuses the commit of an entry whose writes began before the
@@ -240,11 +256,12 @@ abort, so no entry of an ended job can reach the loader afterwards. The loader's
 entry of an ended job therefore never act in the block. They are kept, and the unit
 testbench exercises them by driving ``ended`` directly.
 
-Parity is kept per word, so the order names only a header that the buffer reports as
-untrusted. An even number of flips that is the same in a header word and in its copy is not
-detected. One flip in the RAM word with two in the copy is repaired from the wrong copy, and
-two flips in the RAM word with one in the copy read as a good RAM word. In these cases the
-word is used as it reads, with its name and channel entry.
+Parity is kept per word, so an even number of flips that is the same in a header word and
+in its copy is not detected, and the header is used as it reads. Its name is not checked
+against the first RE on the first read, because the later consumers are loaded before that
+RE reaches the front end. A repaired header whose copy holds two flips outside ``job.seq``
+and ``prb`` is used as it reads as well. The recompute reads the channel entry named by the
+request's ``chan_entry``, so two flips there make it read the channel of another PRB.
 
 Backlog watermark
 ~~~~~~~~~~~~~~~~~
