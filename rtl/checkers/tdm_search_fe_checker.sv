@@ -24,6 +24,15 @@ module tdm_search_fe_checker
   input logic                        issue_free,
   input logic                        name_valid,
   input logic                        loader_naming,
+  input logic                        alloc,
+  input logic                        alloc_unnamed,
+  input logic                        alloc_repair,
+  input logic                        refresh,
+  input logic                        refresh_alloc,
+  input logic                        refresh_unnamed,
+  input logic                        refresh_loaded,
+  input logic                        free_valid,
+  input logic                        free_by_name,
   input logic                        tight,
   input logic                        tight_new
 );
@@ -78,6 +87,19 @@ module tdm_search_fe_checker
     name_valid |-> loader_naming)
   else $error("context named while the loader did not wait for a name");
 
+  // Repaired headers and channel releases
+  a_repair_unnamed : assert property (@(posedge clk) disable iff (!rst_n)
+    alloc && alloc_repair |-> alloc_unnamed)
+  else $error("context of a repaired header allocated with the name read from the header");
+
+  a_refresh_named : assert property (@(posedge clk) disable iff (!rst_n)
+    refresh |-> refresh_alloc && !refresh_unnamed && !refresh_loaded)
+  else $error("flags of a repaired header taken by a context that is not named or already loaded");
+
+  a_free_by_name : assert property (@(posedge clk) disable iff (!rst_n)
+    free_valid |-> free_by_name)
+  else $error("channel entry released by the number read from a state header");
+
   a_marker_no_state : assert property (@(posedge clk) disable iff (!rst_n)
     take_token && marker |-> no_state)
   else $error("marker record without no_state");
@@ -127,6 +149,15 @@ bind tdm_search_fe tdm_search_fe_checker u_fe_checker (
   .issue_free(issue_free),
   .name_valid(name_valid),
   .loader_naming(u_loader.naming),
+  .alloc(alloc),
+  .alloc_unnamed(alloc_unnamed),
+  .alloc_repair(alloc_repair),
+  .refresh(refresh),
+  .refresh_alloc(contexts[current_bank].alloc),
+  .refresh_unnamed(contexts[current_bank].unnamed),
+  .refresh_loaded(contexts[current_bank].fe_loaded),
+  .free_valid(chan_free_o.valid),
+  .free_by_name(chan_free_o.data.by_name),
   .tight(tight),
   .tight_new(tight_new)
 );
