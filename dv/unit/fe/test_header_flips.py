@@ -449,3 +449,40 @@ async def test_header_untrusted_after_recompute(dut):
     assert len(bench.flipped) == 4, f"{len(bench.flipped)} of 4 corruptions applied"
     assert bench.recomputes == requests, f"recompute requests {bench.recomputes} != {requests}"
     dut._log.info("2 PRBs repaired, then unreadable after the recompute, erased and named")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_header_renamed_after_recompute(dut):
+    """A header repaired from the copy, then read clean after the recompute but with the same
+    two PRB bits flipped in the RAM and the copy: one request, one event, and the PRB erased
+    and flagged recomputed, because the header no longer names its context."""
+    bench = BufferBench(dut, seed=64, watermark=0xFFFF)
+    await bench.start()
+    rng = random.Random(64)
+    job = Job(layers=2, mods=(1, 2), m=4, c=40, tag=64, seq=4, prb_count=273)
+    bench.expected_parity = []
+    requests = []
+    prb_bits = bit_mask([27, 28])
+    for number in range(5):
+        hit = number in (1, 3)
+        add_prb(bench, rng, job, number, 2, number % 2, number % 8, first_prb=number == 0,
+                last_prb=number == 4, hits=[{1}] if hit else (), second_hit=hit)
+        entry = bench.entries[-1]
+        entry.flip = None
+        entry.corrupt = [(1, 1 << 30, 0)] if hit else None
+        entry.corrupt_redo = [(1, prb_bits, prb_bits)] if hit else None
+        if hit:
+            expect_untrusted(bench, job, number)
+            for token in bench.expected_tokens:
+                if token["prb"] == number:
+                    token["prb_flags"]["recomputed"] = 1
+            bench.expected_parity.append((job.tag, number))
+            request = info_of(entry.words)
+            request["recompute"] = 1
+            requests.append(request)
+    for token in bench.expected_tokens:
+        token["flags"]["tightened"] = 0
+    await bench.run(limit=40000)
+    assert len(bench.flipped) == 4, f"{len(bench.flipped)} of 4 corruptions applied"
+    assert bench.recomputes == requests, f"recompute requests {bench.recomputes} != {requests}"
+    dut._log.info("2 PRBs repaired, renamed by the recomputed header, erased under their own name")
