@@ -259,7 +259,9 @@ testbench exercises them by driving ``ended`` directly.
 Parity is kept per word, so an even number of flips that is the same in a header word and
 in its copy is not detected, and the header is used as it reads. Its name is not checked
 against the first RE on the first read, because the later consumers are loaded before that
-RE reaches the front end. A repaired header whose copy holds two flips outside ``job.seq``
+RE reaches the front end. When such flips change ``job.seq`` or ``prb``, the REs of the PRB
+wait for a context of their own name until the job is aborted. Flips of ``chan_entry`` do no
+harm there, because a clean header sends no request and its entry is released by name. A repaired header whose copy holds two flips outside ``job.seq``
 and ``prb`` is used as it reads as well. The recompute reads the channel entry named by the
 request's ``chan_entry``, so two flips there make it read the channel of another PRB.
 
