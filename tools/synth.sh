@@ -10,6 +10,7 @@ threads=4
 paths=2000
 stages=""
 defines=()
+params=()
 groups=()
 while [[ $# -gt 0 ]]; do
   case "$1" in
@@ -17,6 +18,7 @@ while [[ $# -gt 0 ]]; do
     --out) out="$2"; shift 2 ;;
     --sdc) sdc="$2"; shift 2 ;;
     --define) defines+=("$2"); shift 2 ;;
+    --param) params+=("$2"); shift 2 ;;
     --models) models="$2"; shift 2 ;;
     --group) groups+=("$2"); shift 2 ;;
     --threads) threads="$2"; shift 2 ;;
@@ -44,6 +46,9 @@ lint_options=(--top "$top")
 for define in "${defines[@]}"; do
   lint_options+=(--define "$define")
 done
+for param in "${params[@]}"; do
+  lint_options+=(--param "$param")
+done
 [[ -n "$models" ]] && lint_options+=(--models "$models")
 echo "synthesis: $top chip rules"
 if ! tools/elab.sh "${lint_options[@]}" -- "$@" >"$out/lint.log" 2>&1; then
@@ -53,7 +58,7 @@ fi
 
 export SYNTH_TOP="$top" SYNTH_OUT="$out" SYNTH_SDC="$sdc" SYNTH_PLATFORM="$platform"
 export SYNTH_THREADS="$threads" SYNTH_PATHS="$paths" SYNTH_STAGES="$stages"
-export SYNTH_DEFINES="${defines[*]}" SYNTH_GROUPS="${groups[*]}" SYNTH_SOURCES="$*"
+export SYNTH_DEFINES="${defines[*]}" SYNTH_PARAMS="${params[*]}" SYNTH_GROUPS="${groups[*]}" SYNTH_SOURCES="$*"
 
 echo "synthesis: $top started"
 start=$SECONDS

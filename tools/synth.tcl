@@ -51,6 +51,9 @@ set read_options [list -top $top]
 foreach define $::env(SYNTH_DEFINES) {
   lappend read_options -define $define
 }
+foreach param $::env(SYNTH_PARAMS) {
+  lappend read_options -parameter $param
+}
 read_rtl {*}$read_options {*}$sources
 set groups $::env(SYNTH_GROUPS)
 foreach group $groups {
