@@ -102,3 +102,65 @@ pnr-gate-$(1):
 	@$(call pnr_gate_command,$(1))
 endef
 $(foreach unit,$(PNR_GATE_UNITS),$(eval $(call pnr_gate_rule,$(unit))))
+
+# Netlists of the large units and of the whole design, outside CI. Each unit is synthesized alone
+# through its testbench top, and the search pipeline at the size of its small test.
+GATE_BUILD := $(BUILD)/gate
+GATE_THREADS ?= 2
+GATE_UNITS ?= qr lll llr search_pipe
+GATE_TOP_qr := tdm_qr_tb_top
+GATE_TOP_lll := tdm_lll_tb_top
+GATE_TOP_llr := tdm_llr_tb_top
+GATE_TOP_search_pipe := tdm_search_pipe_tb_top
+GATE_MODULE_qr := test_qr
+GATE_MODULE_lll := test_lll
+GATE_MODULE_llr := test_llr
+GATE_MODULE_search_pipe := test_search_pipe
+GATE_PATH_qr := dv/unit/qr:dv/model
+GATE_PATH_lll := dv/unit/lll:dv/model
+GATE_PATH_llr := dv/unit/llr:dv/model
+GATE_PATH_search_pipe := dv/unit/stages:dv/model
+GATE_PARAMS_search_pipe := LEVELS=4 M_MAX=2
+
+gate_files = $(if $(filter search_pipe,$(1)),$(call synth_files,search_pipe),$(call shipped_files,tdm_$(1)))
+gate_group = $(if $(filter search_pipe,$(1)),search_pipe:tdm_search_pipe:,$(1):tdm_$(1):)
+gate_netlist = $(GATE_BUILD)/$(1)/syn/$(GATE_TOP_$(1)).v
+
+gate_synth_command = nice $(SYNTH) --top $(GATE_TOP_$(1)) --out $(GATE_BUILD)/$(1)/syn --sdc $(SYNTH_SDC) \
+  --define $(MACRO_DEFINE) --models $(MACRO_MODELS) --threads $(GATE_THREADS) --group '$(call gate_group,$(1))' \
+  $(addprefix --param ,$(GATE_PARAMS_$(1))) -- $(call gate_files,$(1))
+gate_unit_command = nice $(PNR_GATE) --top $(GATE_TOP_$(1)) --netlist $(call gate_netlist,$(1)) \
+  --out $(GATE_BUILD)/$(1)/run --module $(GATE_MODULE_$(1)) --pythonpath $(GATE_PATH_$(1)) \
+  $(if $(GATE_FILTER_$(1)),--filter '$(GATE_FILTER_$(1))') -- rtl/pkg/tdm_pkg.sv $(MACRO_MODELS)
+
+.PHONY: gate-units $(addprefix gate-synth-,$(GATE_UNITS)) $(addprefix gate-,$(GATE_UNITS))
+
+gate-units:
+	@status=0; \
+	$(foreach unit,$(GATE_UNITS),$(call gate_synth_command,$(unit)) && $(call gate_unit_command,$(unit)) || status=1;) \
+	exit $$status
+
+define gate_unit_rule
+gate-synth-$(1):
+	@$(call gate_synth_command,$(1))
+
+gate-$(1):
+	@$(call gate_unit_command,$(1))
+endef
+$(foreach unit,$(GATE_UNITS),$(eval $(call gate_unit_rule,$(unit))))
+
+# Whole design from the netlist of make synth: the short top-level test and the reset check
+GATE_TOP_NETLIST := $(SYNTH_BUILD)/tdm_top/tdm_top.v
+GATE_TOP_FILTER ?= test_gate_short$$
+GATE_TOP_THREADS ?= 2
+gate_top_command = nice $(PNR_GATE) --top tdm_top --netlist $(GATE_TOP_NETLIST) --threads $(GATE_TOP_THREADS)
+
+.PHONY: gate-top gate-top-reset
+
+gate-top:
+	@$(gate_top_command) --out $(GATE_BUILD)/top --module test_top_gate --pythonpath dv/top:dv/model:dv/unit/common \
+	  --filter '$(GATE_TOP_FILTER)' -- rtl/pkg/tdm_pkg.sv $(MACRO_MODELS)
+
+gate-top-reset:
+	@$(gate_top_command) --out $(GATE_BUILD)/top_reset --reset-tb dv/top/tdm_top_gate_reset_tb.sv \
+	  -- rtl/pkg/tdm_pkg.sv $(MACRO_MODELS)
