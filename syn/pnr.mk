@@ -122,6 +122,13 @@ GATE_PATH_llr := dv/unit/llr:dv/model
 GATE_PATH_search_pipe := dv/unit/stages:dv/model
 GATE_PARAMS_search_pipe := LEVELS=4 M_MAX=2
 
+# Cases run on the unit netlists. A netlist simulates a few cycles a second on a shared machine, so
+# each unit runs its shorter cases with signed operands of both signs and saturation.
+GATE_FILTER_qr ?= test_saturation|test_recompute
+GATE_FILTER_lll ?= test_half_correction
+GATE_FILTER_llr ?= test_full_scale_metrics|test_gain_extremes
+GATE_FILTER_search_pipe ?= test_layers_and_modulations|test_saturation|test_ties_and_halves
+
 gate_files = $(if $(filter search_pipe,$(1)),$(call synth_files,search_pipe),$(call shipped_files,tdm_$(1)))
 gate_group = $(if $(filter search_pipe,$(1)),search_pipe:tdm_search_pipe:,$(1):tdm_$(1):)
 gate_netlist = $(GATE_BUILD)/$(1)/syn/$(GATE_TOP_$(1)).v
