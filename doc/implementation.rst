@@ -167,10 +167,98 @@ to spare by the layout estimate. The figures of two runs differ by a few tens of
 the RTL did not change, because synthesis sizes cells against its own estimate.
 
 The clock is met by the layout estimate in both runs and missed by static timing before layout in both.
-The known-issues list records the miss with these figures. Three later changes were not synthesized in
-the whole design: the square of the error magnitude in the enumerator, the operand casts of the LLR lane
-products and the flush rule of tdm_lll. The first two put no logic beside a product, and the enumerator was
-laid out again after its change (see the layout section).
+The known-issues list records the miss with these figures.
+
+Run at commit f0ed718
+~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` ran again at commit ``f0ed718``, which adds the square of the error magnitude in the
+enumerator, the operand casts of the LLR lanes, the flush rule of ``tdm_lll``, the gain lanes of the LLR
+unit in place of its quarter products, the corrected projection of the QR column, the lane modules of the
+QR column, the LLL and the front-end rotation, and the job table of the search. The changes to the state
+header and to the recovery from a full state buffer are not in it. The run took 31 minutes (1,197 s of
+processor time on 4 threads) on a shared machine and peaked at 9.3 GB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 18 20 18
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Worst setup slack (ps)
+     - By the layout estimate (ps)
+     - Levels on the worst path
+   * - ``tdm_ctl``
+     - 21,706
+     - 3,101.6
+     - 29.9
+     - 23.2 or more
+     - 28
+   * - ``tdm_ingest``
+     - 27,849
+     - 8,070.3
+     - 86.8
+     - 23.2 or more
+     - 21
+   * - ``tdm_qr``
+     - 248,674
+     - 36,349.0
+     - -313.3
+     - 23.2 or more
+     - 29
+   * - ``tdm_lll``
+     - 327,587
+     - 45,195.2
+     - -176.8
+     - 18.7
+     - 35
+   * - ``tdm_state_buf``
+     - 4,857
+     - 4,102.1
+     - 180.8
+     - 23.2 or more
+     - 25
+   * - ``tdm_search``
+     - 1,908,061
+     - 376,063.0
+     - -496.9
+     - 15.0
+     - 35
+   * - ``tdm_llr``
+     - 489,291
+     - 70,944.2
+     - -143.6
+     - 12.4
+     - 27
+   * - ``tdm_out``
+     - 7,277
+     - 1,137.6
+     - 110.1
+     - 23.2 or more
+     - 28
+   * - ``tdm_top``
+     - 3,035,396
+     - 544,971.6
+     - -496.9
+     - 12.4
+     - 35
+
+The whole design has 648,397 registers and a total negative slack of -561,075 ps. The area includes 69
+macros: 56 ``fakeram7_64x256`` and 9 ``fakeram7_256x32`` in ``tdm_search``, one ``fakeram7_256x256`` and two
+``fakeram_256x64`` in ``tdm_ingest``, and one ``fakeram7_2048x39`` in ``tdm_state_buf``. The report of the
+layout estimate holds the four latest paths between registers of the whole design, and these lie in
+``tdm_llr``, ``tdm_search`` (twice, in the front-end rotation) and ``tdm_lll``. Every path of the other units
+has at least 23.2 ps to spare by the estimate, but their own worst figure is not reported. The netlist
+holds no latch cell.
+
+The worst static path of ``tdm_llr`` moved from the gain products (-200.3 ps) to the product of the error
+square (``u_sum.e_14`` to ``cross_15``, -143.6 ps), and that of ``tdm_lll`` from the size reduction to the
+rotation lanes (``u_rot`` lane ``gc`` to ``rp_low``, -176.8 ps). ``tdm_search`` got worse, with its worst
+paths from the reciprocal mantissa into the centre products (``u_centre.rcp`` to ``centre_high``,
+-496.9 ps, 60 endpoints, against -206.4 ps before), and ``tdm_qr`` has its worst path in the load of the
+scale factor (``u_load.hold_factor`` to ``scale_part``, -313.3 ps). The failing paths below are those of the
+run at ``a386e0f``, and the groups of this run have not been analysed for fan-out.
 
 Reading the figures
 ~~~~~~~~~~~~~~~~~~~
@@ -437,5 +525,97 @@ start and end registers are of the same kind as the worst path of its unit. ``td
 and ``tdm_state_buf`` meet the clock. ``tdm_ingest`` and ``tdm_ctl`` traded places against the first run
 (-67.7 ps and +17.0 ps there), which shows how far the sizing of synthesis moves a path that is close to
 the clock.
+
+Netlist runs of the large units and the whole design
+----------------------------------------------------
+
+The RTL of the large units has been compiled wrongly once (a signed product read as unsigned by one
+simulator), so the unit tests of ``tdm_qr``, ``tdm_lll``, ``tdm_llr`` and the search pipeline are also run on
+netlists that synthesis writes from the same sources. Each unit is synthesized alone through its testbench
+top, with the build, libraries and constraints of ``make synth``, and the search pipeline at the size of its
+small test (``LEVELS`` 4, ``M_MAX`` 2). The netlist then runs in the simulator with the platform's cell
+models, without timing, and the fakeram macros run on the macro models of the RTL build. Every expected
+value comes from the model, as in the RTL run.
+
+.. code-block:: sh
+
+   make gate-units
+
+The target runs ``make gate-synth-<unit>`` and then ``make gate-<unit>`` for every unit of ``GATE_UNITS``
+(``qr``, ``lll``, ``llr`` and ``search_pipe``), and writes the netlist and reports to
+``build/gate/<unit>/syn/`` and the test results to ``build/gate/<unit>/run/``. ``GATE_THREADS`` sets the
+threads of synthesis (2 by default). A unit netlist simulates at one to three cycles a second on a shared machine,
+against about 300 for the RTL of the whole design, so each unit runs a subset of its cases, which
+``GATE_FILTER_<unit>`` names.
+
+The whole design runs from the netlist of ``make synth`` in ``build/syn/tdm_top/``:
+
+.. code-block:: sh
+
+   make synth
+   make gate-top
+   make gate-top-reset
+
+``make gate-top`` runs ``test_gate_short`` of ``dv/top/test_top_gate.py``. It is one job of 3 PRBs with 7
+layers, modulations from QPSK to 256QAM mixed over the layers, LLL and adaptive expansion on (delta 0.99),
+random gaps on both inputs and backpressure on the output for 40% of the cycles. Every LLR is compared
+with the bit-true model, and the test fails when the model does not swap in any PRB of the run. It takes
+4,574 cycles (22 s on the RTL build in ``make test TESTS=top_gate_short``). ``GATE_TOP_FILTER`` picks another case, such as ``test_gate_layers``, which runs jobs of 2, 5
+and 8 layers. The test logs the cycle reached and the simulation speed every 2,000 cycles.
+``make gate-top-reset`` starts the netlist from unknown register and macro values, holds reset for 8
+cycles with every input idle, checks on each of the next 64 cycles that the AXI4-Lite ready and valid
+outputs, ``s_axis_ch_tready``, ``s_axis_re_tready``, ``m_axis_llr_tvalid``, ``m_axis_llr_tlast`` and
+``irq`` are known, and then reads ``ID`` and ``STATUS``, which must give the identity of the register map
+and a known idle status. Both cases of ``test_top_gate.py`` also run on the RTL build in ``make test``
+(``top_gate_short`` and ``top_gate_layers``). None of these targets is part of ``make ci``.
+
+Results of the netlist runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit netlists below were synthesized by ``make gate-synth-<unit>`` and run by ``make gate-<unit>`` at
+commit ``e5ede73``, on a machine shared with other runs (load between 14 and 26 on 8 cores), so the
+speeds are those of a few tenths of a core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 34 28
+
+   * - Unit
+     - Netlist
+     - Cases run and result
+     - Cycles, wall time
+   * - ``tdm_qr``
+     - 243,030 cells, 36,505 registers
+     - ``test_recompute`` and ``test_saturation`` pass
+     - 2,442 cycles in 1,945 s
+   * - ``tdm_lll``
+     - 336,837 cells, 43,122 registers
+     - ``test_half_correction`` passes
+     - 2,595 cycles in 1,008 s
+   * - ``tdm_llr``
+     - 493,361 cells, 85,539 registers
+     - ``test_full_scale_metrics`` and ``test_gain_extremes`` pass
+     - 1,552 cycles in 2,005 s
+   * - search pipeline, 4 levels, ``M_MAX`` 2
+     - 204,233 cells, 56,703 registers
+     - ``test_layers_and_modulations``, ``test_ties_and_halves`` and ``test_saturation`` pass
+     - 1,070 cycles in 2,594 s
+
+The unit netlists were synthesized from the RTL of commit ``0ef57ba``, which holds the quarter products of
+the LLR gain and not the gain lanes that replaced them, so the LLR row says nothing about the new lanes.
+Every other case of the four unit tests was not run on a netlist.
+
+The whole design was synthesized by ``make synth`` at commit ``f0ed718`` (see the results above).
+``make gate-top-reset GATE_TOP_NETLIST=<that netlist>`` passes: every control output is known on all 64
+cycles after reset, ``ID`` reads ``0x54444D01`` and ``STATUS`` reads idle. The run took 17 s and peaked at
+3.9 GB. The same check on the RTL build passes too, and it fails on a copy of the RTL in which the read
+response flag of ``tdm_ctl`` is left out of reset, which shows that it can see an unknown output.
+
+``make gate-top`` on that netlist, with the model of the same commit, has not completed. The simulator
+builds the netlist with the access that cocotb needs, and the build grew past the memory of the machine (24 GB, shared) before the first cycle. Three attempts
+were stopped by a memory guard at 18.3 GB, 16.7 GB and 19.5 GB of resident memory, the last with 0.3 GB left on the machine.
+The LLRs of the whole-design netlist have therefore not been compared with the model. The reset check
+builds the same netlist without cocotb in 3.9 GB, so a plain SystemVerilog testbench that reads its
+stimulus and the expected LLRs from files written by the model would fit.
 
 .. include:: layout.rst
