@@ -561,7 +561,7 @@ layers, modulations from QPSK to 256QAM mixed over the layers, LLL and adaptive 
 random gaps on both inputs and backpressure on the output for 40% of the cycles. Every LLR is compared
 with the bit-true model, and the test fails when the model does not swap in any PRB of the run. It takes
 4,574 cycles (22 s on the RTL build in ``make test TESTS=top_gate_short``). ``GATE_TOP_FILTER`` picks another case, such as ``test_gate_layers``, which runs jobs of 2, 5
-and 8 layers. The test logs the cycle reached and the simulation speed every 2,000 cycles.
+and 8 layers. The test logs the cycle reached and the simulation speed every 200 cycles.
 ``make gate-top-reset`` starts the netlist from unknown register and macro values, holds reset for 8
 cycles with every input idle, checks on each of the next 64 cycles that the AXI4-Lite ready and valid
 outputs, ``s_axis_ch_tready``, ``s_axis_re_tready``, ``m_axis_llr_tvalid``, ``m_axis_llr_tlast`` and

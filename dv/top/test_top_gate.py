@@ -10,7 +10,7 @@ from tdm_model import bittrue
 from tdm_model import constellation as con
 from tdm_top_env import CheckError, make_stimulus, random_job, setup
 
-REPORT_CYCLES = 2000
+REPORT_CYCLES = 200
 
 
 async def report_speed(dut, env):
