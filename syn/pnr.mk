@@ -159,7 +159,7 @@ $(foreach unit,$(GATE_UNITS),$(eval $(call gate_unit_rule,$(unit))))
 # Whole design from the netlist of make synth: the short top-level test and the reset check
 GATE_TOP_NETLIST := $(SYNTH_BUILD)/tdm_top/tdm_top.v
 GATE_TOP_FILTER ?= test_gate_short$$
-GATE_TOP_THREADS ?= 2
+GATE_TOP_THREADS ?= 1
 gate_top_command = nice $(PNR_GATE) --top tdm_top --netlist $(GATE_TOP_NETLIST) --threads $(GATE_TOP_THREADS)
 
 .PHONY: gate-top gate-top-reset
