@@ -612,10 +612,12 @@ cycles after reset, ``ID`` reads ``0x54444D01`` and ``STATUS`` reads idle. The r
 response flag of ``tdm_ctl`` is left out of reset, which shows that it can see an unknown output.
 
 ``make gate-top`` on that netlist, with the model of the same commit, has not completed. The simulator
-builds the netlist with the access that cocotb needs, and the build grew past the memory of the machine (24 GB, shared) before the first cycle. Three attempts
-were stopped by a memory guard at 18.3 GB, 16.7 GB and 19.5 GB of resident memory, the last with 0.3 GB left on the machine.
-The LLRs of the whole-design netlist have therefore not been compared with the model. The reset check
-builds the same netlist without cocotb in 3.9 GB, so a plain SystemVerilog testbench that reads its
-stimulus and the expected LLRs from files written by the model would fit.
+builds the netlist with the access that cocotb needs, which takes 19.6 GB of the machine's 24 GB. Three
+attempts with 2 simulator threads were stopped by a memory guard at 18.3 GB, 16.7 GB and 19.5 GB before
+the first cycle, the last with 0.3 GB left on the shared machine. A fourth attempt with one thread built
+the netlist in 8 minutes, left reset, read ``ID`` correctly and ran at 0.3 cycles a second (cycle 204 after
+711 s). At that speed the 4,574 cycles of the test take about 4 hours, and the first LLRs leave after about
+2,000 cycles, so no LLR of the whole-design netlist has been compared with the model. The reset check builds
+the same netlist without cocotb in 3.9 GB.
 
 .. include:: layout.rst
