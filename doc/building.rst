@@ -52,6 +52,13 @@ Targets
      - Runs the unit test and a reset from unknown register values on the synthesized netlists of
        ``tdm_out``, ``tdm_ctl``, ``tdm_ingest`` and ``tdm_state_buf``, which ``make pnr`` writes. Not part
        of ``make ci``.
+   * - ``make gate-units``
+     - Synthesizes ``tdm_qr``, ``tdm_lll``, ``tdm_llr`` and the search pipeline on their own and runs a
+       subset of each unit test on the netlist (``GATE_UNITS``, ``GATE_FILTER_<unit>``). Not part of
+       ``make ci``.
+   * - ``make gate-top``, ``make gate-top-reset``
+     - Run the short top-level test and the reset from unknown values on the netlist of the whole
+       design that ``make synth`` writes. Not part of ``make ci``.
    * - ``make throughput``
      - Runs the throughput target job through ``tdm_top``. Not part of ``make ci``.
    * - ``make accuracy``

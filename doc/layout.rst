@@ -157,6 +157,10 @@ there with a few lines. Every instance below runs at the default parameters of i
      - ``tdm_llr_sum``
      - ``tdm_llr``
      - the squares and sums of the metric of an LLR lane
+   * - ``llr_energy``
+     - ``tdm_llr_energy``
+     - ``tdm_llr``
+     - the regularization term of the metric of an LLR lane
    * - ``llr_gain``
      - ``tdm_llr_gain``
      - ``tdm_llr``
@@ -193,7 +197,7 @@ control of ``tdm_search_rotate`` hold no multiplier and are not laid out.
    * - ``tdm_llr_lane``
      - 172,063
      - the ``T`` and ``R`` products and the metric of one LLR lane
-     - ``llr_map``, ``llr_error``, ``llr_sum``
+     - ``llr_map``, ``llr_error``, ``llr_sum``, ``llr_energy``
    * - ``tdm_llr_soft``
      - 117,051
      - the counter-hypothesis metrics and the gain products of ``tdm_llr`` (two lanes)
@@ -661,11 +665,147 @@ measured.
 The new T and T^-1 entries of ``lll_sr_lane`` are the low bits of registers, and ``new_w_re``, ``new_w_im``
 and ``n_val`` are registers.
 
+The LLR unit was laid out by its lanes and rows with ``make pnr-<instance> PNR_CORES=1``. Every output
+of the five instances comes from a register. Every one met every goal at its first attempt, and
+``llr_gain`` also met them at commit ``0265a3e`` (365.3 ps of setup slack at the slow corner), before each
+mantissa part took its own copy of the distance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 8 9 7 8 8 8 8 5 8 7
+
+   * - Instance
+     - Commit
+     - Cells
+     - Area (um2)
+     - Util. (%)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Unrouted
+     - Equivalence
+   * - ``llr_gain``
+     - ``9fa5050``
+     - 4,948
+     - 666.5
+     - 43.2
+     - 374.0
+     - 27.9
+     - 1,044.2
+     - 17.1
+     - 0
+     - 0
+     - proved
+   * - ``llr_map``
+     - ``ba36aa2``
+     - 12,274
+     - 1,652.5
+     - 44.1
+     - 354.7
+     - 43.7
+     - 1,031.9
+     - 19.9
+     - 0
+     - 0
+     - proved
+   * - ``llr_error``
+     - ``ba36aa2``
+     - 14,522
+     - 1,941.5
+     - 45.4
+     - 135.3
+     - 28.7
+     - 920.2
+     - 9.3
+     - 0
+     - 0
+     - proved
+   * - ``llr_sum``
+     - ``ba36aa2``
+     - 19,362
+     - 2,556.5
+     - 45.2
+     - 84.1
+     - 39.5
+     - 892.3
+     - 17.9
+     - 0
+     - 0
+     - proved
+   * - ``llr_energy``
+     - ``bf0140f``
+     - 6,919
+     - 917.5
+     - 45.5
+     - 197.3
+     - 32.4
+     - 972.9
+     - 17.5
+     - 0
+     - 0
+     - proved
+
+The inputs of the LLR instances are driven inside ``tdm_llr`` by registers, or by short selects of
+registers: a 4-to-1 phase select of the held metrics for the gain lane, a 16-to-1 read of the meta ring
+for its mantissa and shift, a 4-to-1 phase select of the issued symbols for a map row, the clipping
+compare of the lane for an error row, and an 8-to-1 ring read of ``y0``. The input budget of 333 ps stands
+in for these selects, and their delay has not been measured.
+
+Three instances were laid out again after the state header rules and the single parents register of the
+enumerator changed their RTL, each with ``make pnr-<instance> PNR_CORES=2`` or 3. Each met every goal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 8 9 7 8 8 8 8 5 8 7
+
+   * - Instance
+     - Commit
+     - Cells
+     - Area (um2)
+     - Util. (%)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Unrouted
+     - Equivalence
+   * - ``search_expand``
+     - ``c43f403``
+     - 25,521
+     - 3,630.4
+     - 45.0
+     - 106.4
+     - 44.0
+     - 914.9
+     - 16.0
+     - 0
+     - 0
+     - proved
+   * - ``state_buf``
+     - ``c172937``
+     - 3,618
+     - 3,889.0
+     - 20.3
+     - 550.0
+     - 43.2
+     - 923.4
+     - 23.9
+     - 0
+     - 0
+     - proved
+   * - ``ingest``
+     - ``c172937``
+     - INGEST_CELLS
+
 What is not met
 ~~~~~~~~~~~~~~~
 
-* This document gives no figures for the four LLR instances (``llr_map``, ``llr_error``, ``llr_sum`` and
-  ``llr_gain``), which were laid out separately.
+* ``make pnr`` has not run over every instance at one commit. Each instance was laid out at the commit
+  that its table gives, and the RTL files of ``tdm_ctl``, ``tdm_out``, ``qr_scale``, ``qr_noise``, ``rsqrt``,
+  ``lll_lovasz``, ``search_centre`` and ``search_count`` has not changed since.
 * The logic that follows the unregistered outputs of the LLL lanes and of ``lll_sr`` and ``lll_rot``
   inside ``tdm_lll`` is not laid out, and its delay against the output budget of 333 ps is not measured.
 * Each lane is laid out alone. A signal that drives several lanes in its unit (the projection of the

@@ -43,39 +43,50 @@ known-issues list gives every miss with its reason.
 
 | target | figure | limit | measured by | commit |
 |---|---|---|---|---|
-| cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB | 5.782 | at most 6.0 | `make throughput` | `928f602` |
-| preprocessing cycles per PRB, same run | 664.3 | at most 800 | `make throughput` | `928f602` |
-| tightened REs, same run | 0 | 0 | `make throughput` | `928f602` |
-| RTL LLRs against the bit-true model | bit-exact on every test | bit-exact | `make test` | `bb00230` |
-| hard-decision BER against QRM-MLD, 48,000 vectors per point | missed at 8x8 64QAM 23 dB (103 model errors, none from QRM-MLD, in 2,304,000 bits); not resolved at the other five points, where neither detector erred | 1.5x at 4x4, 4x at 8x8 | `make accuracy` | `8999a51` |
-| recovery after an abort | at most 1,223 cycles | 2,000 | `make test` | `bb00230` |
-| recovery after a bad descriptor | 26 cycles | 2,000 | `make test` | `bb00230` |
-| recovery after a framing error or a buffer parity hit | at most 1,569 cycles added (state-buffer hit on a PRB that needs 67 swaps) | 2,000 | `make test` | `bb00230` |
-| line and branch coverage of the RTL | 98.7 % and 98.6 %, every test passing under Verilator | 90 % | `make coverage` | `bb00230` |
-| mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved, none waived) | 30, at most 2 waived | `make mutants` | `928f602` |
-| formal proofs | 15 of 15 pass: 11 unbounded proofs, 2 bounded proofs and 2 cover runs | every proof passes | `make formal` | `928f602` |
-| clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -307.9 ps by static timing, met with 2.3 ps to spare by the layout estimate of synthesis | 1.667 ns | `make synth` | `a386e0f` |
-| layout of the 11 unit and sub-unit instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 40.3 ps, worst hold slack 15.0 ps, every routed netlist proved equal to its RTL | no negative slack, 0, 0, proved | `make pnr` | `37b9503`, `f0545ce` (ingest), `c7bd343` (enumerator) |
-| synthesized unit netlists: unit test, and reset from unknown values | both pass on `tdm_out`, `tdm_ctl`, `tdm_ingest` and `tdm_state_buf` | pass | `make pnr-gate` | `37b9503`, `f0545ce` (ingest) |
+| cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB | THRU_CPV | at most 6.0 | `make throughput` | THRU_COMMIT |
+| preprocessing cycles per PRB, same run | THRU_PRE | at most 800 | `make throughput` | THRU_COMMIT |
+| tightened REs, same run | THRU_TIGHT | 0 | `make throughput` | THRU_COMMIT |
+| RTL LLRs against the bit-true model | bit-exact on every test but the listed `top_header_mixed` | bit-exact | `make test` | TEST_COMMIT |
+| hard-decision BER against QRM-MLD, 48,000 vectors per point | no point missed. Neither detector erred at any of the six points, so no ratio is resolved (BER of both below 7.8e-6 to 1.3e-6) | 1.5x at 4x4, 4x at 8x8 | `make accuracy` | `b4b1241` |
+| the two ill-conditioned 8x8 64QAM draws that missed before | bit-exact, and every hard decision equal to the floating-point detector | equal | `make test` (`top_accuracy_draws`) | TEST_COMMIT |
+| recovery after an abort | at most REC_ABORT cycles | 2,000 | `make test` | TEST_COMMIT |
+| recovery after a bad descriptor | REC_DESC cycles | 2,000 | `make test` | TEST_COMMIT |
+| recovery after a framing error or a buffer parity hit | at most REC_PARITY cycles added (REC_PARITY_CASE) | 2,000 | `make test` | TEST_COMMIT |
+| recovery after an unreadable state header | idle REC_HDR cycles after the parity event, with fewer cycles than a clean job | 2,000 | `make test` (`top_header_*`) | TEST_COMMIT |
+| recovery after parity hits on two consecutive state entries, counted together | REC_TWO cycles added, missed | 2,000 | `make test` (`top_parity_two_entries`) | TEST_COMMIT |
+| line and branch coverage of the RTL | COV_FIG | 90 % | `make coverage` | COV_COMMIT |
+| mutants killed, proved equivalent or waived | MUT_FIG | 30, at most 2 waived | `make mutants` | MUT_COMMIT |
+| formal proofs | FORMAL_FIG | every proof passes | `make formal` | FORMAL_COMMIT |
+| clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -496.9 ps by static timing, met with 12.4 ps to spare by the layout estimate of synthesis | 1.667 ns | `make synth` | `f0ed718` |
+| layout of the 22 unit, sub-unit, lane and row instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 40.3 ps, worst hold slack 9.3 ps, every routed netlist proved equal to its RTL | no negative slack, 0, 0, proved | `make pnr`, instance by instance | see the layout section of the implementation document |
+| synthesized unit netlists of `tdm_out`, `tdm_ctl`, `tdm_ingest`, `tdm_state_buf`: unit test, and reset from unknown values | both pass | pass | `make pnr-gate` | `37b9503`, `f0545ce` (ingest) |
+| synthesized unit netlists of `tdm_qr`, `tdm_lll`, `tdm_llr` and the search pipeline: a subset of each unit test | pass | pass | `make gate-units` | `e5ede73` (RTL of `0ef57ba`) |
+| whole-design netlist: reset from unknown values | every control output known, `ID` and `STATUS` read correctly | pass | `make gate-top-reset` | `f0ed718` |
+| whole-design netlist: short top-level test against the model | not completed: 0.3 cycles a second, cycle 204 of 4,574 after 711 s, so about 4 hours | pass within 2 hours | `make gate-top` | `f0ed718` |
 
-The design is laid out unit by unit, because at 2.8 million cells it is far past the 40,000
-cells up to which a block is laid out whole. Each instance runs at the default parameters of
-its top. The layout section of the implementation document gives the figures and the goals.
+The design is laid out unit by unit, because at 3 million cells it is far past the 40,000 cells
+up to which a block is laid out whole. The four small units are laid out whole. Every part of a
+large unit that holds a multiplier is laid out by one of its identical lanes or rows at its full
+operand widths, or at a reduced lane count, from the same configuration and constraints. The
+layout section of the implementation document gives the figures, the commit of each instance and
+the logic that follows each unregistered output.
 
-| unit | instance laid out | why |
+| unit | instances laid out | why |
 |---|---|---|
 | `tdm_ctl`, `tdm_ingest`, `tdm_out`, `tdm_state_buf` | the whole unit, through its testbench top | each is under 40,000 cells |
-| `tdm_qr` | `tdm_qr_scale`, `tdm_qr_noise` and `tdm_rsqrt` | its column pipeline (`tdm_qr_column`, 128 multipliers) is past the limit |
-| `tdm_lll` | `tdm_lll_lovasz` (`WORK_W` of 24) and `tdm_rsqrt` | its size reduction and rotation are past the limit |
-| `tdm_search` | `tdm_search_expand` (`M_MAX` of 8), `tdm_search_centre` and `tdm_search_count` (`LEVEL` of 0) | the multipliers of one search stage, at level 0, whose interference tree is the largest; the front-end rotation (`tdm_search_rotate`) is past the limit |
-| `tdm_llr` | none | every part that holds a multiplier is past the limit, and its bank holds none |
+| `tdm_qr` | `tdm_qr_scale`, `tdm_qr_noise`, `tdm_rsqrt`, one row of the column pipeline (`tdm_qr_column_row`) | the column pipeline (138,464 cells) is 16 identical rows and adder trees |
+| `tdm_lll` | `tdm_lll_lovasz`, `tdm_rsqrt`, one lane of the size reduction (`tdm_lll_sr_lane`) and of the rotation (`tdm_lll_rot_lane`), and `tdm_lll_sr` and `tdm_lll_rot` at 2 of their 8 lanes | the size reduction and the rotation are 8 lanes each, with shared products |
+| `tdm_search` | `tdm_search_expand`, `tdm_search_centre`, `tdm_search_count` (the multipliers of one stage, at level 0) and one lane of the front-end rotation (`tdm_search_rotate_lane`) | 16 stages, and a rotation of 4 identical lanes (149,284 cells) |
+| `tdm_llr` | `tdm_llr_map`, `tdm_llr_error`, `tdm_llr_sum`, `tdm_llr_energy` (the rows and sums of an LLR lane) and `tdm_llr_gain` (a gain lane of the soft output) | two LLR lanes of about 170,000 cells each, and the soft output |
 
-Release 1.0 is not marked. Every feature is built and tested at the top level, but the
-known-issues list still holds one hang: when a state header word fails its parity check in
-the RAM, in its flop copy and in the copy of its identity fields, the REs of that PRB wait
-until software aborts the job. The clock is also missed by static timing before layout, and
-the accuracy target is missed at one sweep point. Misses and open items are listed in
-[doc/known_issues.rst](doc/known_issues.rst).
+Release 1.0 is not marked. Every feature is built and tested at the top level, but two faults of
+the state header remain, each needing three or more bit errors in one header word. One flip in
+the RAM word with two flips of its channel-entry field in the flop copy makes the recompute read
+another PRB's channel, so that PRB leaves with wrong LLRs (data corruption). An even number of
+flips that is the same in the RAM word and its copy, on the job or PRB field, holds that PRB's
+REs until software aborts the job (a hang). The clock is also missed by static timing before
+layout, and two parity hits on consecutive state entries take longer than 2,000 cycles to
+recover. Misses and open items are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Building and testing
 
