@@ -446,8 +446,14 @@ R-1 to R-12 are its findings. Figures name the test that measured them.
        and the REs wait for an abort. With channel-entry bits flipped, the PRB is recomputed
        from another PRB's channel and leaves with wrong LLRs
      - high
-     - OPEN_R1
-     - ``search_fe_header_mixed``, ``top_header_mixed``
+     - partly fixed. A word whose copy fails is untrusted. A repaired header is named by its
+       first RE and erased when that name differs from the copy, and its recompute is
+       requested under that name. A recomputed header must name its context, and every
+       channel entry is released by name. Open, and listed in the known issues: the recompute
+       still reads the channel entry held in the header, so two flips of ``chan_entry`` in the
+       copy recompute from another channel
+     - ``search_fe_header_mixed`` (one case fails), ``top_header_mixed`` (fails),
+       ``search_fe_header.test_header_renamed_after_recompute``, ``state_buf``
    * - R-2
      - no rule for a header that becomes untrusted on a later read, after the entry's context
        exists
