@@ -285,7 +285,8 @@ Top-level tests
      - RL-1
    * - ``top_header_mixed``
      - as the header tests, with one flip in one store and two in the other, on the PRB,
-       channel-entry, sequence-number and tag bits. Fails, and is listed in the known issues
+       channel-entry, sequence-number and tag bits. The case with two flips of ``chan_entry``
+       in the copy fails, which stops the test, and it is listed in the known issues
      - flips split between the RAM word and its copy
      - R-1
    * - ``top_parity_full_buffer``, ``top_parity_full_buffer_late``,
@@ -522,7 +523,9 @@ from an independent implementation.
        name
    * - ``search_fe_header_mixed``
      - the same front end with one flip in the RAM word and two in its copy, and two and
-       one, on the PRB and channel-entry bits. Fails, and is listed in the known issues
+       one, on the PRB, channel-entry, sequence-number and tag bits. Each PRB must leave
+       erased or recomputed under the name of its REs. The case with two flips of
+       ``chan_entry`` in the copy fails, and is listed in the known issues
    * - ``search_pipe``, ``search_pipe_small``, ``search_pipe_small_macros``
      - the stages against the model's search at full size, at ``LEVELS`` 4 and ``M_MAX``
        2, and at that size on the RAM macro models: every layer count and modulation mix,
