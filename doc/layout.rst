@@ -798,7 +798,16 @@ enumerator changed their RTL, each with ``make pnr-<instance> PNR_CORES=2`` or 3
      - proved
    * - ``ingest``
      - ``c172937``
-     - INGEST_CELLS
+     - 35,467
+     - 9,007.1
+     - 32.0
+     - 105.7
+     - 63.9
+     - 590.9
+     - 17.9
+     - 0
+     - 0
+     - proved
 
 What is not met
 ~~~~~~~~~~~~~~~

@@ -58,11 +58,11 @@ known-issues list gives every miss with its reason.
 | mutants killed, proved equivalent or waived | MUT_FIG | 30, at most 2 waived | `make mutants` | MUT_COMMIT |
 | formal proofs | FORMAL_FIG | every proof passes | `make formal` | FORMAL_COMMIT |
 | clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -496.9 ps by static timing, met with 12.4 ps to spare by the layout estimate of synthesis | 1.667 ns | `make synth` | `f0ed718` |
-| layout of the 22 unit, sub-unit, lane and row instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 40.3 ps, worst hold slack 9.3 ps, every routed netlist proved equal to its RTL | no negative slack, 0, 0, proved | `make pnr`, instance by instance | see the layout section of the implementation document |
+| layout of the 22 unit, sub-unit, lane and row instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 44.4 ps, worst hold slack 9.3 ps, every routed netlist proved equal to its RTL | no negative slack, 0, 0, proved | `make pnr`, instance by instance | see the layout section of the implementation document |
 | synthesized unit netlists of `tdm_out`, `tdm_ctl`, `tdm_ingest`, `tdm_state_buf`: unit test, and reset from unknown values | both pass | pass | `make pnr-gate` | `37b9503`, `f0545ce` (ingest) |
 | synthesized unit netlists of `tdm_qr`, `tdm_lll`, `tdm_llr` and the search pipeline: a subset of each unit test | pass | pass | `make gate-units` | `e5ede73` (RTL of `0ef57ba`) |
 | whole-design netlist: reset from unknown values | every control output known, `ID` and `STATUS` read correctly | pass | `make gate-top-reset` | `f0ed718` |
-| whole-design netlist: short top-level test against the model | not completed: 0.3 cycles a second, cycle 204 of 4,574 after 711 s, so about 4 hours | pass within 2 hours | `make gate-top` | `f0ed718` |
+| whole-design netlist: short top-level test against the model | not completed: 0.3 cycles a second, stopped at cycle 604 of 4,574 after 1,800 s, before the first LLR, so about 4 hours in all | pass within 2 hours | `make gate-top` | `f0ed718` |
 
 The design is laid out unit by unit, because at 3 million cells it is far past the 40,000 cells
 up to which a block is laid out whole. The four small units are laid out whole. Every part of a
