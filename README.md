@@ -43,9 +43,9 @@ known-issues list gives every miss with its reason.
 
 | target | figure | limit | measured by | commit |
 |---|---|---|---|---|
-| cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB | THRU_CPV | at most 6.0 | `make throughput` | THRU_COMMIT |
-| preprocessing cycles per PRB, same run | THRU_PRE | at most 800 | `make throughput` | THRU_COMMIT |
-| tightened REs, same run | THRU_TIGHT | 0 | `make throughput` | THRU_COMMIT |
+| cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB | 5.785 | at most 6.0 | `make throughput` | `1e18c34` |
+| preprocessing cycles per PRB, same run | 664.8 | at most 800 | `make throughput` | `1e18c34` |
+| tightened REs, same run | 0 | 0 | `make throughput` | `1e18c34` |
 | RTL LLRs against the bit-true model | bit-exact on every test but the listed `top_header_mixed` | bit-exact | `make test` | TEST_COMMIT |
 | hard-decision BER against QRM-MLD, 48,000 vectors per point | no point missed. Neither detector erred at any of the six points, so no ratio is resolved (BER of both below 7.8e-6 to 1.3e-6) | 1.5x at 4x4, 4x at 8x8 | `make accuracy` | `b4b1241` |
 | the two ill-conditioned 8x8 64QAM draws that missed before | bit-exact, and every hard decision equal to the floating-point detector | equal | `make test` (`top_accuracy_draws`) | TEST_COMMIT |
