@@ -352,6 +352,11 @@ following figures.
 ``make throughput`` at commit ``80a6ab0``, after the flush rule that keeps finished work
 after a parity hit, and at commit ``928f602``, after the rewrites of the enumerator's square
 and of the LLR lane products, gave the same figures, again with all 39,312 REs bit-exact.
+At commit ``1e18c34``, after the QR column update with the finer projection, the longer LLR
+unit, the search job table and the three-pass redo write, it gave 5.785 cycles per vector,
+664.8 preprocessing cycles per PRB (tdm_qr 356.0) and no tightened RE, with all 39,312 REs
+bit-exact. The later naming of repaired state headers acts only after a parity hit and was
+not measured by this run.
 
 The busy counters count only the cycles in which a unit computes or writes its result, as
 the interface document defines them. An earlier count that included the cycles in which a
