@@ -513,7 +513,7 @@ module tdm_search_loader
             allocated <= 1'b0;
             hits <= 1'b0;
             erase_mode <= 1'b0;
-                  consumer <= '0;
+            consumer <= '0;
           end
         end
 
