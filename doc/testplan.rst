@@ -352,11 +352,10 @@ following figures.
 ``make throughput`` at commit ``80a6ab0``, after the flush rule that keeps finished work
 after a parity hit, and at commit ``928f602``, after the rewrites of the enumerator's square
 and of the LLR lane products, gave the same figures, again with all 39,312 REs bit-exact.
-At commit ``1e18c34``, after the QR column update with the finer projection, the longer LLR
-unit, the search job table and the three-pass redo write, it gave 5.785 cycles per vector,
-664.8 preprocessing cycles per PRB (tdm_qr 356.0) and no tightened RE, with all 39,312 REs
-bit-exact. The later naming of repaired state headers acts only after a parity hit and was
-not measured by this run.
+At commits ``1e18c34`` and ``31e82b3``, after the QR column update with the finer projection,
+the longer LLR unit, the search job table, the three-pass redo write and the state header
+rules, it gave 5.785 cycles per vector, 664.8 preprocessing cycles per PRB (tdm_qr 356.0) and
+no tightened RE, with all 39,312 REs bit-exact.
 
 The busy counters count only the cycles in which a unit computes or writes its result, as
 the interface document defines them. An earlier count that included the cycles in which a
@@ -410,6 +409,47 @@ with the output not backpressured until the figure is taken.
    * - abort with the queue and ring full
      - 647
      - from the abort write to ``STATUS.IDLE``
+
+The same tests at commit ``31e82b3``, after the release changes, gave the figures below
+where they changed, and the new tests the rest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - cycles (limit 2,000)
+     - measured as
+   * - abort
+     - 1,226
+     - from the abort write to ``STATUS.IDLE``, 3 more than before because tdm_llr is longer
+   * - state buffer parity hit
+     - 420
+     - added to the idle time
+   * - state buffer parity hit on a PRB that needs 67 swaps
+     - 1,290
+     - added to the idle time
+   * - state buffer parity hit that a capped recompute turns into an erased PRB
+     - 645
+     - added to the idle time, the larger of the two runs
+   * - replay of a 67-swap PRB behind a recompute
+     - 102
+     - added to the idle time
+   * - abort during a recompute
+     - 923
+     - from the abort write to ``STATUS.IDLE``
+   * - abort with the queue and ring full
+     - 686
+     - from the abort write to ``STATUS.IDLE``
+   * - state buffer parity hit with the buffer full (``top_parity_full_buffer*``)
+     - 1,651, 1,651 and 1,714
+     - added to the idle time
+   * - unreadable state header (``top_header_*``)
+     - 1,029 to 1,032
+     - from the parity event to ``STATUS.IDLE``. The job takes 310 to 316 cycles less than a
+       clean one, because the erased PRB skips the search
+   * - two state buffer parity hits on consecutive entries (``top_parity_two_entries``)
+     - 2,060, missed
+     - added to the idle time, both hits together
 
 The accuracy sweep runs on the model alone (see the model document), and the coverage
 document describes the Verilator runs of every test.

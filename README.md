@@ -43,20 +43,20 @@ known-issues list gives every miss with its reason.
 
 | target | figure | limit | measured by | commit |
 |---|---|---|---|---|
-| cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB | 5.785 | at most 6.0 | `make throughput` | `1e18c34` |
-| preprocessing cycles per PRB, same run | 664.8 | at most 800 | `make throughput` | `1e18c34` |
-| tightened REs, same run | 0 | 0 | `make throughput` | `1e18c34` |
-| RTL LLRs against the bit-true model | bit-exact on every test but the listed `top_header_mixed` | bit-exact | `make test` | TEST_COMMIT |
+| cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB | 5.785 | at most 6.0 | `make throughput` | `31e82b3` |
+| preprocessing cycles per PRB, same run | 664.8 | at most 800 | `make throughput` | `31e82b3` |
+| tightened REs, same run | 0 | 0 | `make throughput` | `31e82b3` |
+| RTL LLRs against the bit-true model | bit-exact on every test but the listed `top_header_mixed` | bit-exact | `make test` | `31e82b3` |
 | hard-decision BER against QRM-MLD, 48,000 vectors per point | no point missed. Neither detector erred at any of the six points, so no ratio is resolved (BER of both below 7.8e-6 to 1.3e-6) | 1.5x at 4x4, 4x at 8x8 | `make accuracy` | `b4b1241` |
-| the two ill-conditioned 8x8 64QAM draws that missed before | bit-exact, and every hard decision equal to the floating-point detector | equal | `make test` (`top_accuracy_draws`) | TEST_COMMIT |
-| recovery after an abort | at most REC_ABORT cycles | 2,000 | `make test` | TEST_COMMIT |
-| recovery after a bad descriptor | REC_DESC cycles | 2,000 | `make test` | TEST_COMMIT |
-| recovery after a framing error or a buffer parity hit | at most REC_PARITY cycles added (REC_PARITY_CASE) | 2,000 | `make test` | TEST_COMMIT |
-| recovery after an unreadable state header | idle REC_HDR cycles after the parity event, with fewer cycles than a clean job | 2,000 | `make test` (`top_header_*`) | TEST_COMMIT |
-| recovery after parity hits on two consecutive state entries, counted together | REC_TWO cycles added, missed | 2,000 | `make test` (`top_parity_two_entries`) | TEST_COMMIT |
+| the two ill-conditioned 8x8 64QAM draws that missed before | bit-exact, and every hard decision equal to the floating-point detector | equal | `make test` (`top_accuracy_draws`) | `31e82b3` |
+| recovery after an abort | at most 1,226 cycles | 2,000 | `make test` | `31e82b3` |
+| recovery after a bad descriptor | 26 cycles | 2,000 | `make test` | `31e82b3` |
+| recovery after a framing error or a buffer parity hit | at most 1,714 cycles added (state-buffer hit with the state buffer full and a 63-swap PRB in tdm_lll) | 2,000 | `make test` | `31e82b3` |
+| recovery after an unreadable state header | idle 1,029 to 1,032 cycles after the parity event, with fewer cycles than a clean job | 2,000 | `make test` (`top_header_*`) | `31e82b3` |
+| recovery after parity hits on two consecutive state entries, counted together | 2,060 cycles added, missed | 2,000 | `make test` (`top_parity_two_entries`) | `31e82b3` |
 | line and branch coverage of the RTL | COV_FIG | 90 % | `make coverage` | COV_COMMIT |
-| mutants killed, proved equivalent or waived | MUT_FIG | 30, at most 2 waived | `make mutants` | MUT_COMMIT |
-| formal proofs | FORMAL_FIG | every proof passes | `make formal` | FORMAL_COMMIT |
+| mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved equivalent, none waived) | 30, at most 2 waived | `make mutants` | `31e82b3` |
+| formal proofs | 15 of 15 pass: 11 unbounded proofs, 2 bounded proofs and 2 cover runs | every proof passes | `make formal` | `31e82b3` |
 | clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -496.9 ps by static timing, met with 12.4 ps to spare by the layout estimate of synthesis | 1.667 ns | `make synth` | `f0ed718` |
 | layout of the 22 unit, sub-unit, lane and row instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 44.4 ps, worst hold slack 9.3 ps, every routed netlist proved equal to its RTL | no negative slack, 0, 0, proved | `make pnr`, instance by instance | see the layout section of the implementation document |
 | synthesized unit netlists of `tdm_out`, `tdm_ctl`, `tdm_ingest`, `tdm_state_buf`: unit test, and reset from unknown values | both pass | pass | `make pnr-gate` | `37b9503`, `f0545ce` (ingest) |
