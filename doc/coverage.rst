@@ -157,7 +157,7 @@ Saturation
 ----------
 
 Verilator records no line or branch counts inside the clamp functions (``clamp`` in tdm_qr and
-tdm_qr_column, ``sat_mu`` and ``sat_work`` in tdm_lll_sr, ``sat_work`` in tdm_lll_rot, ``sat_b`` and
+tdm_qr_column_row, ``sat_mu`` in tdm_lll_sr, ``sat_work`` in tdm_lll_sr_lane and tdm_lll_rot_lane, ``sat_b`` and
 ``sat_centre`` in tdm_search_centre), as for the package functions below. Their saturation arms
 therefore show as not covered whether a test reaches them or not, and the report cannot show the
 test plan's saturation in every stage. The tests show it instead. Each of the following counts, in the
