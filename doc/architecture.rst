@@ -227,8 +227,9 @@ Errors and recovery
      - front end on load
      - requests a recompute from the stored channel, which has priority over new PRBs.
        A second hit on the same PRB erases it, and banks already loaded for it are marked
-       erased
-     - PRB flagged recomputed
+       erased. A header word that neither the RAM nor its copy holds intact erases the PRB,
+       which is named from the order of its REs
+     - PRB flagged recomputed, or erased
    * - rank deficiency
      - tdm_qr
      - floors the pivot and flags the PRB
