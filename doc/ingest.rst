@@ -57,6 +57,23 @@ An index that is not held is ignored. A release with ``by_name`` set names the P
 waiting for an ended job. The front end releases every entry by name, so a state header
 with a wrong ``chan_entry`` can never free another PRB's entry.
 
+The unit keeps the order in which its entries were taken and gives the oldest live entry on
+``chan_oldest`` one cycle after any change, where live means held and not waiting for an ended
+job. The search loader checks the name of every state header against it and takes from it the
+channel entry of a recompute.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``valid``
+     - at least one entry is live
+   * - ``seq``, ``prb``
+     - name of the oldest live entry, as its PRB record carried it
+   * - ``entry``
+     - index of that entry
+
 Channel read port and arbitration
 ---------------------------------
 

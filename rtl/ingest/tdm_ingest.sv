@@ -23,6 +23,7 @@ module tdm_ingest
     tdm_stream_if.src     prb_o,
     tdm_chan_rd_if.server chan_rd,
     tdm_stream_if.dst     chan_free_i,
+    output tdm_chan_oldest_t chan_oldest,
     tdm_stream_if.src     re_o,
     tdm_ctl_if.unit       ctl
 );
@@ -207,6 +208,7 @@ module tdm_ingest
       .prb_o(prb_o),
       .chan_rd(chan_rd),
       .chan_free_i(chan_free_i),
+      .oldest(chan_oldest),
       .busy(ch_busy)
   );
 

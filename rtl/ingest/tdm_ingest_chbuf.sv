@@ -26,6 +26,8 @@ module tdm_ingest_chbuf
     tdm_chan_rd_if.server chan_rd,
     tdm_stream_if.dst     chan_free_i,
 
+    output tdm_chan_oldest_t oldest,
+
     output logic busy
 );
 
@@ -43,6 +45,11 @@ module tdm_ingest_chbuf
   logic [CHBUF_PRBS-1:0] free_mask;
   logic [CH_ENTRY_W-1:0] open_entry;
   logic [1:0] abort_wait;
+
+  // Allocation order, older[i][j] set when entry i was taken before entry j
+  logic [CHBUF_PRBS-1:0][CHBUF_PRBS-1:0] older;
+  logic [CHBUF_PRBS-1:0] live;
+  logic [CHBUF_PRBS-1:0] first_live;
 
   // Erased-PRB fill
   logic fill_active;
@@ -216,6 +223,50 @@ module tdm_ingest_chbuf
     if (allocate) begin
       entry_seq[pick_entry] <= cmd_job.seq;
       entry_prb[pick_entry] <= record.prb;
+    end
+  end
+
+  // Order of allocation, the new entry younger than every other
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      older <= '0;
+    end else if (allocate) begin
+      for (int unsigned entry = 0; entry < CHBUF_PRBS; entry++) begin
+        older[pick_entry][entry] <= 1'b0;
+        older[entry][pick_entry] <= (CH_ENTRY_W'(entry) != pick_entry);
+      end
+    end
+  end
+
+  // Oldest live entry. The loader consumes state entries in allocation order and releases each
+  // channel entry before it reads the next header, so this names the PRB of the next entry
+  // without reading it.
+  assign live = allocated & ~zombie;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < CHBUF_PRBS; entry++) begin
+      first_live[entry] = live[entry];
+      for (int unsigned other = 0; other < CHBUF_PRBS; other++) begin
+        if (live[other] && older[other][entry]) begin
+          first_live[entry] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      oldest <= '0;
+    end else begin
+      oldest <= '0;
+      for (int unsigned entry = 0; entry < CHBUF_PRBS; entry++) begin
+        if (first_live[entry]) begin
+          oldest.valid <= 1'b1;
+          oldest.seq <= entry_seq[entry];
+          oldest.prb <= entry_prb[entry];
+          oldest.entry <= CH_ENTRY_W'(entry);
+        end
+      end
     end
   end
 

@@ -223,6 +223,14 @@ package tdm_pkg;
     logic [CH_ENTRY_W-1:0] entry;
   } tdm_chan_free_t;
 
+  // Oldest live channel entry, ingest to search
+  typedef struct packed {
+    logic valid;
+    logic [SEQ_W-1:0] seq;
+    logic [PRB_W-1:0] prb;
+    logic [CH_ENTRY_W-1:0] entry;
+  } tdm_chan_oldest_t;
+
   // RE record, ingest to search
   typedef struct packed {
     tdm_job_t job;

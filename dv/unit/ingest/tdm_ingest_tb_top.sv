@@ -37,6 +37,7 @@ module tdm_ingest_tb_top
     input  logic                                free_valid,
     output logic                                free_ready,
     input  logic [$bits(tdm_chan_free_t)-1:0] free_data,
+    output logic [$bits(tdm_chan_oldest_t)-1:0] chan_oldest,
 
     output logic                       re_valid,
     input  logic                       re_ready,
@@ -55,6 +56,10 @@ module tdm_ingest_tb_top
 
   tdm_stream_if #(.T(tdm_job_t)) job_link ();
   tdm_stream_if #(.T(tdm_prb_info_t)) prb_link ();
+  tdm_chan_oldest_t oldest;
+
+  assign chan_oldest = oldest;
+
   tdm_stream_if #(.T(tdm_chan_free_t)) free_link ();
   tdm_stream_if #(.T(tdm_re_t)) re_link ();
   tdm_chan_rd_if chan_link ();
@@ -113,6 +118,7 @@ module tdm_ingest_tb_top
       .prb_o           (prb_link),
       .chan_rd         (chan_link),
       .chan_free_i     (free_link),
+      .chan_oldest     (oldest),
       .re_o            (re_link),
       .ctl             (ctl_link)
   );
