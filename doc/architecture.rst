@@ -78,6 +78,9 @@ modports, and all widths and field layouts are placed in ``tdm_pkg``. The interf
      - settings, abort, ended jobs, events, busy
      - tdm_ctl to every unit
 
+The name of the oldest live channel entry (``tdm_chan_oldest_t``) passes from tdm_ingest to
+tdm_search as a plain registered port, because it needs no handshake.
+
 Units
 -----
 

@@ -86,8 +86,9 @@ Loader protocol and order
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The loader handles one state entry at a time, in buffer order. It reads the header words
-(``SA_HDR`` to ``SA_HDR + 4``) first. An entry whose job has ``ended`` set is popped at once,
-without any load and without releasing its channel entry. Every other entry gets a context,
+(``SA_HDR`` to ``SA_HDR + 4``) first. An entry whose job has ``ended`` set, and whose header
+names the oldest live channel entry, is popped at once, without any load and without
+releasing its channel entry. Every other entry gets a context,
 which is one of the front end's two banks, taken in turn. The loader then serves the
 consumers in pipeline order: the front end, the stages from level 15 down to level 0, and
 ``tdm_llr``. For each consumer it waits until the bank is free, writes the words below, one
@@ -212,19 +213,27 @@ The loader reads the whole header even after a hit and keeps the header words re
 The copy can hold an even number of flips, so a repaired header is named from the order of
 the work as well (see below). The loader allocates its context as unnamed but not erased and
 waits for the front end to name it. When the name matches ``job.seq`` and ``prb`` of the
-repaired header, the loader invalidates the entry and sends the request with the name's
-``job.seq``, ``job.tag`` and ``prb``. The recomputed header is read again and must name the
-same PRB, and the front end takes the PRB flags from it. When the name differs, no request
-is sent and the PRB is erased as for an untrusted header. The recompute of a repaired header
-therefore starts only once the REs of the PRB before it have left the front end.
+repaired header and the oldest live channel entry (see below) has the same name, the loader
+invalidates the entry and sends the request. The request takes its whole ``job`` from the RE
+that named the context, its ``prb`` from the name and its ``chan_entry`` from the oldest live
+channel entry, so no field of the copy that tdm_qr reads can carry a flip into the
+recompute. The recomputed header is read again and must name the same PRB, and the front end
+takes the PRB flags from it. When either name differs, no request is sent and the PRB is
+erased as for an untrusted header. The recompute of a repaired header therefore starts only
+once the REs of the PRB before it have left the front end.
+
+Every request carries the oldest live channel entry as its ``chan_entry``. A hit on a later
+word of an entry with a clean header requests a recompute only when the oldest live channel
+entry names the PRB of the context, and erases the PRB as on a second hit otherwise.
 
 The header cannot be trusted when a header word fails in the RAM and in the copy, passes in
 the RAM and fails in the copy, or passes in both and differs, which is how an even number of
 flips in one of them shows. The buffer then returns ``perr`` with ``repaired`` low. The
 loader sends no request and erases the PRB as on a second hit, from the consumer being
 loaded on. An entry whose job has ended is popped instead, provided that header word 4, which
-holds ``job.seq``, was read intact. A repaired header of an ended job is not named and gets
-its request at once, so that the entry can be popped once the request is taken.
+holds ``job.seq``, was read intact and the header names the oldest live channel entry. A
+repaired header of an ended job that names it is not named by the front end and gets its
+request at once, so that the entry can be popped once the request is taken.
 
 No field of such a header is used to name the PRB, because the errors could have changed
 any of them. The PRB is named from the order of the work instead. Entries reach the loader in PRB order, and
@@ -256,14 +265,28 @@ abort, so no entry of an ended job can reach the loader afterwards. The loader's
 entry of an ended job therefore never act in the block. They are kept, and the unit
 testbench exercises them by driving ``ended`` directly.
 
-Parity is kept per word, so an even number of flips that is the same in a header word and
-in its copy is not detected, and the header is used as it reads. Its name is not checked
-against the first RE on the first read, because the later consumers are loaded before that
-RE reaches the front end. When such flips change ``job.seq`` or ``prb``, the REs of the PRB
-wait for a context of their own name until the job is aborted. Flips of ``chan_entry`` do no
-harm there, because a clean header sends no request and its entry is released by name. A repaired header whose copy holds two flips outside ``job.seq``
-and ``prb`` is used as it reads as well. The recompute reads the channel entry named by the
-request's ``chan_entry``, so two flips there make it read the channel of another PRB.
+Oldest live channel entry
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Parity is kept per word, so an even number of flips that is the same in a header word and in
+its copy passes as clean. The name of every header is therefore checked against a source that
+no error in the state buffer can change. ``tdm_ingest`` gives the ``{seq, prb}`` and the index
+of its oldest live channel entry on ``chan_oldest`` (``tdm_chan_oldest_t``, registered), where
+live means held and not waiting for an ended job. Channel entries are taken in the order of
+the PRB records, state entries are written in the same order, and the loader releases the
+channel entry of every entry before it reads the next header. The oldest live channel entry
+therefore names the PRB of the entry whose header the loader reads.
+
+A clean header whose ``job.seq`` or ``prb`` differs from ``chan_oldest``, or that arrives
+while ``valid`` is low, is untrusted. Its PRB is named by the front end, erased, logged with
+that name on ``EV_PARITY_STATE`` and its channel entry released by name, exactly as for a
+header that fails in the RAM and in the copy. The check is made before the first consumer is
+loaded, so no bank is loaded under a wrong name. The rules for an entry of an ended job act
+only when its header names the oldest live channel entry, so a header whose ``job.seq`` was
+changed to that of an ended job is untrusted as well and never pops the entry of a live PRB.
+
+Fields of a clean header other than ``job.seq`` and ``prb`` are used as they read. Such flips
+are the same class as an even number of flips in a data word, which parity cannot detect.
 
 Backlog watermark
 ~~~~~~~~~~~~~~~~~

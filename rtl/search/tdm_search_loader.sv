@@ -25,9 +25,9 @@ module tdm_search_loader
   output logic                         alloc_repair,
   output logic                         refresh,
   input  logic                         name_valid,
-  input  logic [SEQ_W-1:0]             name_seq,
-  input  logic [TAG_W-1:0]             name_tag,
+  input  tdm_job_t                     name_job,
   input  logic [PRB_W-1:0]             name_prb,
+  input  tdm_chan_oldest_t             chan_oldest,
   output logic                         fe_set,
   output logic                         fe_set_erase,
   output logic                         recomputed,
@@ -117,6 +117,15 @@ module tdm_search_loader
   logic [SEQ_W-1:0] entry_seq;
   logic [TAG_W-1:0] entry_tag;
   logic [PRB_W-1:0] entry_prb;
+  logic [SEQ_W-1:0] name_seq;
+  logic [TAG_W-1:0] name_tag;
+  tdm_job_t named_job;
+  logic job_named;
+  logic header_oldest;
+  logic name_oldest;
+  logic entry_oldest;
+  tdm_prb_info_t request;
+  tdm_prb_info_t request_q;
   logic decide_hit;
   logic word_hit;
   logic naming;
@@ -149,7 +158,17 @@ module tdm_search_loader
   assign header_recompute_capped = header_flat[RECOMPUTE_CAPPED_BIT];
   assign unused_header = ^header_flat[HDR_USED*SWORD_W-1:RECOMPUTE_CAPPED_BIT+1];
   assign live_ended = ended[header.info.job.seq] && !seq_lost;
+  assign name_seq = name_job.seq;
+  assign name_tag = name_job.tag;
   assign name_differs = (name_seq != header.info.job.seq) || (name_prb != header.info.prb);
+
+  // Names checked against the oldest live channel entry, which no state error can change
+  assign header_oldest = chan_oldest.valid && (chan_oldest.seq == header.info.job.seq)
+                      && (chan_oldest.prb == header.info.prb);
+  assign name_oldest = chan_oldest.valid && (chan_oldest.seq == name_seq)
+                    && (chan_oldest.prb == name_prb);
+  assign entry_oldest = chan_oldest.valid && (chan_oldest.seq == entry_seq)
+                     && (chan_oldest.prb == entry_prb);
   assign header_differs = (entry_seq != header.info.job.seq) || (entry_prb != header.info.prb);
 
   // Words of each consumer
@@ -301,6 +320,7 @@ module tdm_search_loader
       refresh_pending <= 1'b0;
       abandon <= 1'b0;
       first_recompute_capped <= 1'b0;
+      job_named <= 1'b0;
     end else if (abort) begin
       // Abandon the entry, but finish a recompute request that is already offered
       state <= (state == REQUEST && !recompute_o.ready) ? REQUEST : ABANDON;
@@ -318,6 +338,7 @@ module tdm_search_loader
       seq_lost <= 1'b0;
       repairing <= 1'b0;
       refresh_pending <= 1'b0;
+      job_named <= 1'b0;
     end else begin
       if (retire && state_rd.perr && !discard) begin
         error <= 1'b1;
@@ -356,7 +377,7 @@ module tdm_search_loader
 
         DECIDE: begin
           refresh_pending <= 1'b0;
-          if (error && !hits && !untrusted && live_ended) begin
+          if (error && !hits && !untrusted && live_ended && header_oldest) begin
             state <= DRAIN;
           end else if (error && !hits && !untrusted) begin
             // Name a repaired header from the order of the REs before its recompute, because
@@ -364,7 +385,7 @@ module tdm_search_loader
             error <= 1'b0;
             repairing <= 1'b1;
             state <= ALLOCATE;
-          end else if (error && live_ended && !allocated) begin
+          end else if (error && live_ended && !allocated && header_oldest) begin
             error <= 1'b0;
             state <= DROP;
           end else if (error) begin
@@ -387,6 +408,12 @@ module tdm_search_loader
           end else if (allocated) begin
             erase_mode <= erase_mode || (refresh_pending && header.info.flags.erased);
             state <= BANK_WAIT;
+          end else if (!header_oldest) begin
+            // A clean header that does not name the oldest live channel entry holds the same
+            // even flips in the RAM word and its copy, so it is untrusted
+            untrusted <= 1'b1;
+            erase_mode <= 1'b1;
+            state <= ALLOCATE;
           end else if (live_ended) begin
             state <= DROP;
           end else begin
@@ -406,6 +433,7 @@ module tdm_search_loader
             entry_seq <= header.info.job.seq;
             entry_tag <= header.info.job.tag;
             entry_prb <= header.info.prb;
+            job_named <= 1'b0;
             state <= (untrusted || repairing) ? NAME_WAIT : BANK_WAIT;
           end
         end
@@ -417,14 +445,16 @@ module tdm_search_loader
             entry_seq <= name_seq;
             entry_tag <= name_tag;
             entry_prb <= name_prb;
+            named_job <= name_job;
+            job_named <= 1'b1;
             repairing <= 1'b0;
-            if (repairing && !name_differs) begin
+            if (repairing && !name_differs && name_oldest) begin
               hits <= 1'b1;
               first_recompute_capped <= header_recompute_capped;
               refresh_pending <= 1'b1;
               state <= INVALIDATE;
             end else begin
-              // Erase a repaired header that names another PRB
+              // Erase a repaired header that names another PRB, or whose channel entry is gone
               erase_mode <= 1'b1;
               state <= BANK_WAIT;
             end
@@ -473,8 +503,9 @@ module tdm_search_loader
             error <= 1'b0;
             word <= '0;
             segment <= '0;
-            if (hits) begin
-              // Second hit on this PRB, so the rest of its consumers get erased banks
+            if (hits || !(allocated ? entry_oldest : header_oldest)) begin
+              // Second hit on this PRB, or no channel entry to recompute it from, so the rest of
+              // its consumers get erased banks
               erase_mode <= 1'b1;
               state <= allocated ? BANK_WAIT : ALLOCATE;
             end else begin
@@ -548,18 +579,29 @@ module tdm_search_loader
   end
 
   // Recompute request for the PRB that failed its parity check, named by its context once it
-  // has one
+  // has one. The channel entry is the oldest live one, and the job of a repaired header comes
+  // from the RE that named it, because the copy may hold an even number of flips in any field.
   always_comb begin
-    tdm_prb_info_t request;
     request = header.info;
     request.recompute = 1'b1;
-    if (allocated) begin
+    request.chan_entry = chan_oldest.entry;
+    if (allocated && job_named) begin
+      request.job = named_job;
+      request.prb = entry_prb;
+    end else if (allocated) begin
       request.job.seq = entry_seq;
       request.job.tag = entry_tag;
       request.prb = entry_prb;
     end
-    recompute_o.data = request;
   end
+
+  always_ff @(posedge clk) begin
+    if (state == INVALIDATE) begin
+      request_q <= request;
+    end
+  end
+
+  assign recompute_o.data = request_q;
   assign recompute_o.valid = (state == REQUEST);
 
   // Context notices for the front end

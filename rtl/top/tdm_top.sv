@@ -64,6 +64,7 @@ module tdm_top
   tdm_state_rd_if state_rd_link ();
   tdm_pre_if pre_link ();
   tdm_bank_load_if llr_load_link ();
+  tdm_chan_oldest_t chan_oldest;
 
   // Control sidebands
   tdm_ctl_if ingest_ctl ();
@@ -125,6 +126,7 @@ module tdm_top
     .prb_o            (prb_link),
     .chan_rd          (chan_rd_link),
     .chan_free_i      (chan_free_link),
+    .chan_oldest      (chan_oldest),
     .re_o             (re_link),
     .ctl              (ingest_ctl)
   );
@@ -163,6 +165,7 @@ module tdm_top
     .re_i        (re_link),
     .state_rd    (state_rd_link),
     .chan_free_o (chan_free_link),
+    .chan_oldest (chan_oldest),
     .recompute_o (recompute_link),
     .llr_load    (llr_load_link),
     .list_o      (list_link),
