@@ -40,8 +40,9 @@ class BufferBench(Bench):
         dut = self.dut
         Clock(dut.clk, 2, unit="ns").start()
         for name in ("re_valid", "re_data", "wr_valid", "wr_addr", "wr_data", "wr_commit",
-                     "wr_redo", "wr_drop", "inject", "chan_free_ready", "recompute_ready",
-                     "llr_bank_free", "stage_free", "tok_ready", "y0_ready", "ended", "abort"):
+                     "wr_redo", "wr_drop", "inject", "chan_free_ready", "chan_oldest",
+                     "recompute_ready", "llr_bank_free", "stage_free", "tok_ready", "y0_ready",
+                     "ended", "abort"):
             getattr(dut, name).value = 0
         dut.cfg.value = tw.pack(CFG, self.cfg)
         dut.rst_n.value = 0
@@ -61,6 +62,7 @@ class BufferBench(Bench):
         if int(dut.state_invalidate.value):
             self.invalidated = True
         if int(dut.state_pop.value):
+            self.order.popped(self.entries[0], self.ended)
             self.entries.pop(0)
             self.popped += 1
         if int(dut.recompute_valid.value) and int(dut.recompute_ready.value):
@@ -164,9 +166,7 @@ async def run_flips(dut, seed, flips, untrusted=()):
         if flip is not None:
             bench.expected_parity.append((job.tag, number))
         if flip is not None and not broken:
-            request = info_of(entry.words)
-            request["recompute"] = 1
-            expected.append(request)
+            expected.append(expected_request(entry))
     for token in bench.expected_tokens:
         token["flags"]["tightened"] = 0
     await bench.run(limit=40000)
@@ -177,6 +177,14 @@ async def run_flips(dut, seed, flips, untrusted=()):
         assert got == want, f"recompute request {index}: {got} != {want}"
     dut._log.info("%d flips: %d recomputes named their PRB, %d PRBs erased, every other PRB exact",
                   len(flips), len(expected), len(untrusted))
+
+
+def expected_request(entry):
+    """Recompute request of a repaired PRB: the header's remaining fields, the job and PRB of
+    its REs, and its own channel entry, which is the oldest live one at the time."""
+    request = info_of(entry.words)
+    request.update(job=entry.job, prb=entry.prb, chan_entry=entry.chan_entry, recompute=1)
+    return request
 
 
 def expect_untrusted(bench, job, prb):
@@ -381,9 +389,7 @@ async def run_patterns(dut, seed, patterns):
         if outcome == "untrusted":
             expect_untrusted(bench, job, number)
         if outcome == "repaired":
-            request = info_of(entry.words)
-            request["recompute"] = 1
-            requests.append(request)
+            requests.append(expected_request(entry))
     for token in bench.expected_tokens:
         token["flags"]["tightened"] = 0
     await bench.run(limit=40000)
@@ -440,9 +446,7 @@ async def test_header_untrusted_after_recompute(dut):
                 if token["prb"] == number:
                     token["prb_flags"]["recomputed"] = 1
             bench.expected_parity += [(job.tag, number), (job.tag, number)]
-            request = info_of(entry.words)
-            request["recompute"] = 1
-            requests.append(request)
+            requests.append(expected_request(entry))
     for token in bench.expected_tokens:
         token["flags"]["tightened"] = 0
     await bench.run(limit=40000)
@@ -477,9 +481,7 @@ async def test_header_renamed_after_recompute(dut):
                 if token["prb"] == number:
                     token["prb_flags"]["recomputed"] = 1
             bench.expected_parity.append((job.tag, number))
-            request = info_of(entry.words)
-            request["recompute"] = 1
-            requests.append(request)
+            requests.append(expected_request(entry))
     for token in bench.expected_tokens:
         token["flags"]["tightened"] = 0
     await bench.run(limit=40000)

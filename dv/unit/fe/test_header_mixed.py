@@ -6,10 +6,10 @@ import cocotb
 from test_header_flips import run_patterns
 
 
-def mixed(word, ram_bits, copy_bits, name):
+def mixed(word, ram_bits, copy_bits, name, outcome="untrusted"):
     ram = sum(1 << bit for bit in ram_bits)
     copy = sum(1 << bit for bit in copy_bits)
-    return (name, [(word, ram, copy)], "untrusted")
+    return (name, [(word, ram, copy)], outcome)
 
 
 async def run_mixed(dut, seed, pattern):
@@ -24,8 +24,11 @@ async def test_header_mixed_prb_copy(dut):
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_header_mixed_chan_copy(dut):
-    """One flip of the channel entry in the RAM, two in the copy, which passes."""
-    await run_mixed(dut, 71, mixed(1, [24], [24, 25], "channel bit 0 in the RAM, bits 0 and 1 in the copy"))
+    """One flip of the channel entry in the RAM, two in the copy, which passes. The header is
+    repaired from the copy, and the request carries the oldest live channel entry instead of
+    the flipped one."""
+    await run_mixed(dut, 71, mixed(1, [24], [24, 25], "channel bit 0 in the RAM, bits 0 and 1 in the copy",
+                                   "repaired"))
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")

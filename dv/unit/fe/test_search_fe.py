@@ -9,6 +9,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from tdm_model import Job, bittrue as bt, stimulus
 import tdm_words as tw
+from chan_order import ChannelOrder
 
 LEVELS = 16
 RE_PER_PRB = 144
@@ -25,7 +26,8 @@ RECOMPUTE_CAPPED_BIT = 159
 class Entry:
     """One state entry with the parity hits to inject, one set of word offsets per load."""
 
-    def __init__(self, words, hits=(), seq=0, hold=0, first_re=0, tag=0, prb=0):
+    def __init__(self, words, hits=(), seq=0, hold=0, first_re=0, tag=0, prb=0, chan_entry=0,
+                 job=None):
         self.words = words
         self.hits = [set(hit) for hit in hits]
         self.attempt = 0
@@ -33,6 +35,9 @@ class Entry:
         self.seq = seq
         self.tag = tag
         self.prb = prb
+        self.chan_entry = chan_entry
+        self.job = job
+        self.shown = None
         self.reported = None
         self.hold = hold
         self.first_re = first_re
@@ -71,13 +76,14 @@ class Bench:
         self.hold_res_from = None
         self.end_ended_after = None
         self.busy_cycles = 0
+        self.order = ChannelOrder()
 
     async def start(self):
         dut = self.dut
         Clock(dut.clk, 2, unit="ns").start()
         for name in ("re_valid", "re_data", "state_avail", "state_rvalid", "state_rdata",
                      "state_perr", "state_repaired",
-                     "chan_free_ready", "recompute_ready",
+                     "chan_free_ready", "chan_oldest", "recompute_ready",
                      "llr_bank_free", "stage_free", "tok_ready", "y0_ready", "ended", "abort"):
             getattr(dut, name).value = 0
         dut.cfg.value = tw.pack(CFG, self.cfg)
@@ -131,6 +137,7 @@ class Bench:
                 assert int(dut.chan_free_data.value) == self.expected_free[free_index][0], \
                     f"freed channel entry {int(dut.chan_free_data.value)}"
                 free_index += 1
+                self.release_channel(int(dut.chan_free_data.value))
 
             # Stage and LLR banks
             if int(dut.load_valid.value):
@@ -206,6 +213,7 @@ class Bench:
                 self.aborted_at = cycle
                 self.ended |= self.abort_mask
                 self.entries = list(self.after_abort)
+                self.order.restart(self.after_abort)
                 stage_valid = [[0, 0] for _ in range(LEVELS)]
                 llr_valid = [0, 0]
                 releases = [[[0, 0] for _ in range(LEVELS)], [0, 0]]
@@ -250,6 +258,7 @@ class Bench:
             dut.stage_free.value = free
             dut.llr_bank_free.value = (0 if llr_valid[0] else 1) | (0 if llr_valid[1] else 2)
             dut.ended.value = self.ended
+            self.order.drive(dut)
         assert free_index == len(self.expected_free), f"{free_index} channel entries freed"
         for _ in range(40):
             await RisingEdge(dut.clk)
@@ -267,6 +276,15 @@ class Bench:
             f"parity events name (tag, PRB) {seen}, expected {self.expected_parity}"
         if seen:
             self.dut._log.info("%d parity events name the PRB hit: %s", len(seen), seen)
+
+    def release_channel(self, word):
+        """Free the channel entry that a release names, as the channel buffer does."""
+        if word >> 16 & 1:
+            found = self.order.release(word >> 12 & 0xF, word >> 3 & 0x1FF)
+        else:
+            found = self.order.release_entry(word & 0x7)
+        if not found:
+            self.dut._log.info("release %#x matches no live channel entry", word)
 
     def sample_state(self, cycle):
         """Model of the state buffer: the read port, pops, invalidation and recompute requests."""
@@ -295,9 +313,12 @@ class Bench:
         if invalidate:
             head.complete = False
         if pop:
+            self.order.popped(head, self.ended)
             self.entries.pop(0)
         if int(dut.recompute_valid.value) and int(dut.recompute_ready.value):
-            self.recomputes.append(tw.unpack(tw.PRB_INFO, int(dut.recompute_data.value)))
+            request = tw.unpack(tw.PRB_INFO, int(dut.recompute_data.value))
+            self.recomputes.append(request)
+            check_request(request, head)
             head.attempt += 1
             head.redo_at = cycle + 20
             if getattr(head, "redo_words", None) is not None:
@@ -360,6 +381,14 @@ class Bench:
             self.dut._log.info("token %d matches the model", index)
 
 
+def check_request(request, entry):
+    """A recompute request names the PRB and job of its REs and the PRB's own channel entry,
+    which is the oldest live one when the request is made."""
+    got = (request["job"], request["prb"], request["chan_entry"], request["recompute"])
+    expected = (entry.job, entry.prb, entry.chan_entry, 1)
+    assert got == expected, f"recompute request {got} != {expected}"
+
+
 def zero_prb_flags():
     return {"erased": 0, "rank_def": 0, "capped": 0, "recomputed": 0}
 
@@ -387,7 +416,9 @@ def add_prb(bench, rng, job, prb, count, bank, chan_entry, first_prb=False, last
     words = tw.state_words(state, job, prb=prb, chan_entry=chan_entry, flags=flags)
     entries = bench.after_abort if after_abort else bench.entries
     entries.append(Entry(words, hits, seq=job.seq, hold=hold, first_re=len(bench.res),
-                         tag=job.tag, prb=prb))
+                         tag=job.tag, prb=prb, chan_entry=chan_entry, job=tw.job_fields(job)))
+    if not after_abort:
+        bench.order.add(entries[-1])
 
     # Draw again until the recompute cap changes the reduction
     if heavy is not None:
@@ -574,7 +605,9 @@ def add_dead_prb(bench, rng, job, prb, count, first_prb=False, cut=False, with_e
         case = stimulus.transmit(generator, H, job, 20.0, 1)
         state = bt.prepare(case.H_q, case.nvar_q, job)
         bench.entries.append(Entry(tw.state_words(state, job, prb=prb, chan_entry=7),
-                                   tag=job.tag, prb=prb))
+                                   seq=job.seq, tag=job.tag, prb=prb, chan_entry=7,
+                                   job=tw.job_fields(job)))
+        bench.order.add(bench.entries[-1])
     for re_idx in range(count):
         first = re_idx == 0
         last = re_idx == count - 1 and not cut
