@@ -362,10 +362,13 @@ def entry_patterns(rng):
     return patterns
 
 
-async def run_patterns(dut, seed, patterns):
+async def run_patterns(dut, seed, patterns, ended=0, shown=None):
     """One PRB per pattern between clean PRBs. A repaired PRB is recomputed, an untrusted one
-    leaves erased and named by the order of its REs, and every other PRB matches the model."""
+    leaves erased and named by the order of its REs, and every other PRB matches the model.
+    ended is driven throughout, and shown, when given, maps the (seq, prb) of each pattern's
+    PRB to the name that chan_oldest gives for it."""
     bench = BufferBench(dut, seed=seed, watermark=0xFFFF)
+    bench.ended = ended
     await bench.start()
     rng = random.Random(seed)
     job = Job(layers=2, mods=(1, 2), m=4, c=40, tag=seed & 0xFF, seq=seed % 16, prb_count=273)
@@ -381,6 +384,8 @@ async def run_patterns(dut, seed, patterns):
         entry = bench.entries[-1]
         entry.flip = None
         entry.corrupt = None if pattern is None else pattern[1]
+        if shown is not None and pattern is not None:
+            entry.shown = shown(job.seq, number)
         if outcome is not None:
             counts[outcome] += 1
             dut._log.info("PRB %d: %s, expected %s", number, pattern[0], outcome)
@@ -397,6 +402,7 @@ async def run_patterns(dut, seed, patterns):
     assert bench.recomputes == requests, f"recompute requests {bench.recomputes} != {requests}"
     dut._log.info("%d untrusted PRBs erased and named, %d repaired, %d read clean, the rest exact",
                   counts["untrusted"], counts["repaired"], counts["clean"])
+    return bench
 
 
 @cocotb.test(timeout_time=1000, timeout_unit="us")

@@ -1,0 +1,118 @@
+"""Search front end on the state buffer, with header names checked against chan_oldest."""
+
+import cocotb
+
+import tdm_words as tw
+from test_header_flips import run_patterns
+
+
+def field_bits(layout, path):
+    """Lowest bit and width of a field of a packed layout, given by its path of names."""
+    shift = tw.width(layout)
+    for item in layout:
+        size = tw.width([item])
+        shift -= size
+        if item[0] != path[0]:
+            continue
+        if len(path) == 1:
+            return shift, size
+        low, size = field_bits(item[1], path[1:])
+        return shift + low, size
+    raise KeyError(path)
+
+
+def header_masks(path, bits):
+    """Masks by header word for the given bits of one header field."""
+    low, size = field_bits(tw.STATE_HDR, path)
+    masks = {}
+    for bit in bits:
+        assert bit < size, f"bit {bit} outside {path}"
+        word, offset = divmod(low + bit, tw.SWORD_W)
+        masks[word] = masks.get(word, 0) | (1 << offset)
+    return masks
+
+
+def same_flips(*fields):
+    """The same flips in the RAM word and its copy, which pass parity in both and agree."""
+    masks = {}
+    for path, bits in fields:
+        for word, mask in header_masks(path, bits).items():
+            masks[word] = masks.get(word, 0) | mask
+    return [(word, mask, mask) for word, mask in sorted(masks.items())]
+
+
+def split_flips(path, ram_bits, copy_bits):
+    """Flips of one field that differ between the RAM word and its copy."""
+    ram = header_masks(path, ram_bits)
+    copy = header_masks(path, copy_bits)
+    assert ram.keys() == copy.keys(), "flips in more than one word"
+    return [(word, ram[word], copy[word]) for word in ram]
+
+
+SEQ = ("info", "job", "seq")
+PRB = ("info", "prb")
+LAYERS = ("info", "job", "layers")
+MODS = ("info", "job", "mods")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_header_same_seq(dut):
+    """Bits 0 and 1 of job.seq flipped alike in the RAM and the copy: the clean header does not
+    name the oldest live channel entry, so the PRB is erased under the name of its first RE."""
+    await run_patterns(dut, 80, [("seq bits 0 and 1 in the RAM and the copy",
+                                  same_flips((SEQ, (0, 1))), "untrusted")])
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_header_same_prb(dut):
+    """Bits 0 and 1 of the PRB number flipped alike in the RAM and the copy."""
+    await run_patterns(dut, 81, [("PRB bits 0 and 1 in the RAM and the copy",
+                                  same_flips((PRB, (0, 1))), "untrusted")])
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_header_same_seq_prb(dut):
+    """Bits 0 and 1 of job.seq and of the PRB number flipped alike in the RAM and the copy."""
+    await run_patterns(dut, 82, [("seq and PRB bits 0 and 1 in the RAM and the copy",
+                                  same_flips((SEQ, (0, 1)), (PRB, (0, 1))), "untrusted")])
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_header_same_seq_ended(dut):
+    """Flips alike in the RAM and the copy turn job.seq into that of an ended job, which has no
+    entry in the buffer. The header does not name the oldest live channel entry, so the entry
+    is not popped as an ended job's, and the PRB is erased under its own name."""
+    seed = 83
+    ended_seq = (seed % 16) ^ 0b11
+    bench = await run_patterns(dut, seed, [(f"seq bits 0 and 1 in the RAM and the copy, seq {ended_seq} ended",
+                                            same_flips((SEQ, (0, 1))), "untrusted")],
+                               ended=1 << ended_seq)
+    assert not bench.order.entries, "a channel entry was never released"
+    dut._log.info("seq %d ended, the PRB released by its own name and not popped", ended_seq)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_header_repaired_layers(dut):
+    """One flip of job.layers in the RAM and two in the copy, which passes: the recompute
+    request carries the job of the REs, not the flipped copy's."""
+    await run_patterns(dut, 84, [("layers bit 0 in the RAM, bits 0 and 1 in the copy",
+                                  split_flips(LAYERS, (0,), (0, 1)), "repaired")])
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_header_repaired_mods(dut):
+    """One flip of job.mods in the RAM and two in the copy, which passes: the recompute request
+    carries the job of the REs, not the flipped copy's."""
+    await run_patterns(dut, 85, [("mods bit 2 in the RAM, bits 2 and 3 in the copy",
+                                  split_flips(MODS, (2,), (2, 3)), "repaired")])
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_header_repaired_other_oldest(dut):
+    """A repaired header while chan_oldest names the next PRB instead of this one. The bench
+    drives chan_oldest wrong on purpose for this PRB only, standing for a channel buffer that
+    lost the entry. No request is made, the PRB is erased and its entry released by its own
+    name, and the next PRBs are exact."""
+    await run_patterns(dut, 86, [("word 2 bit 5 in the RAM, chan_oldest naming the next PRB",
+                                  [(2, 1 << 5, 0)], "untrusted")],
+                       shown=lambda seq, prb: (seq, prb + 1))
