@@ -9,7 +9,7 @@ class ChannelOrder:
     The head is given on chan_oldest one cycle late, as the channel buffer registers it. A PRB
     leaves when the front end releases its name, or when its state entry is popped while its
     job has ended, which stands for the buffer's own release of an ended job's entries. An
-    entry with shown set is given under that (seq, prb) instead of its own, as a bench fault.
+    entry with shown set is given with those fields changed, as a bench fault.
     """
 
     def __init__(self):
@@ -45,9 +45,9 @@ class ChannelOrder:
         if not self.entries:
             return 0
         head = self.entries[0]
-        seq, prb = head.shown if head.shown is not None else (head.seq, head.prb)
-        return tw.pack(tw.CHAN_OLDEST, {"valid": 1, "seq": seq, "prb": prb,
-                                        "entry": head.chan_entry})
+        fields = {"valid": 1, "seq": head.seq, "prb": head.prb, "entry": head.chan_entry}
+        fields.update(head.shown or {})
+        return tw.pack(tw.CHAN_OLDEST, fields)
 
     def drive(self, dut):
         dut.chan_oldest.value = self.driven

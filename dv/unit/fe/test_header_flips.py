@@ -366,7 +366,7 @@ async def run_patterns(dut, seed, patterns, ended=0, shown=None):
     """One PRB per pattern between clean PRBs. A repaired PRB is recomputed, an untrusted one
     leaves erased and named by the order of its REs, and every other PRB matches the model.
     ended is driven throughout, and shown, when given, maps the (seq, prb) of each pattern's
-    PRB to the name that chan_oldest gives for it."""
+    PRB to the fields of chan_oldest that the bench changes for it."""
     bench = BufferBench(dut, seed=seed, watermark=0xFFFF)
     bench.ended = ended
     await bench.start()

@@ -115,4 +115,22 @@ async def test_header_repaired_other_oldest(dut):
     name, and the next PRBs are exact."""
     await run_patterns(dut, 86, [("word 2 bit 5 in the RAM, chan_oldest naming the next PRB",
                                   [(2, 1 << 5, 0)], "untrusted")],
-                       shown=lambda seq, prb: (seq, prb + 1))
+                       shown=lambda seq, prb: {"prb": prb + 1})
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_header_clean_no_oldest(dut):
+    """A clean header while chan_oldest is not valid. The bench drives valid low on purpose
+    for this PRB only, standing for a channel buffer that holds no live entry. The PRB is
+    erased under the name of its first RE and released by that name, with one event."""
+    await run_patterns(dut, 87, [("clean header, chan_oldest not valid", [], "untrusted")],
+                       shown=lambda seq, prb: {"valid": 0})
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_header_repaired_no_oldest(dut):
+    """A repaired header while chan_oldest is not valid, driven low on purpose for this PRB
+    only. No request is made and the PRB is erased and released by its own name."""
+    await run_patterns(dut, 88, [("word 0 bit 9 in the RAM, chan_oldest not valid",
+                                  [(0, 1 << 9, 0)], "untrusted")],
+                       shown=lambda seq, prb: {"valid": 0})
