@@ -40,8 +40,9 @@ class BufferBench(Bench):
         dut = self.dut
         Clock(dut.clk, 2, unit="ns").start()
         for name in ("re_valid", "re_data", "wr_valid", "wr_addr", "wr_data", "wr_commit",
-                     "wr_redo", "wr_drop", "inject", "chan_free_ready", "recompute_ready",
-                     "llr_bank_free", "stage_free", "tok_ready", "y0_ready", "ended", "abort"):
+                     "wr_redo", "wr_drop", "inject", "chan_free_ready", "chan_oldest",
+                     "recompute_ready", "llr_bank_free", "stage_free", "tok_ready", "y0_ready",
+                     "ended", "abort"):
             getattr(dut, name).value = 0
         dut.cfg.value = tw.pack(CFG, self.cfg)
         dut.rst_n.value = 0
@@ -61,6 +62,7 @@ class BufferBench(Bench):
         if int(dut.state_invalidate.value):
             self.invalidated = True
         if int(dut.state_pop.value):
+            self.order.popped(self.entries[0], self.ended)
             self.entries.pop(0)
             self.popped += 1
         if int(dut.recompute_valid.value) and int(dut.recompute_ready.value):
@@ -164,9 +166,7 @@ async def run_flips(dut, seed, flips, untrusted=()):
         if flip is not None:
             bench.expected_parity.append((job.tag, number))
         if flip is not None and not broken:
-            request = info_of(entry.words)
-            request["recompute"] = 1
-            expected.append(request)
+            expected.append(expected_request(entry))
     for token in bench.expected_tokens:
         token["flags"]["tightened"] = 0
     await bench.run(limit=40000)
@@ -177,6 +177,14 @@ async def run_flips(dut, seed, flips, untrusted=()):
         assert got == want, f"recompute request {index}: {got} != {want}"
     dut._log.info("%d flips: %d recomputes named their PRB, %d PRBs erased, every other PRB exact",
                   len(flips), len(expected), len(untrusted))
+
+
+def expected_request(entry):
+    """Recompute request of a repaired PRB: the header's remaining fields, the job and PRB of
+    its REs, and its own channel entry, which is the oldest live one at the time."""
+    request = info_of(entry.words)
+    request.update(job=entry.job, prb=entry.prb, chan_entry=entry.chan_entry, recompute=1)
+    return request
 
 
 def expect_untrusted(bench, job, prb):
@@ -354,10 +362,13 @@ def entry_patterns(rng):
     return patterns
 
 
-async def run_patterns(dut, seed, patterns):
+async def run_patterns(dut, seed, patterns, ended=0, shown=None):
     """One PRB per pattern between clean PRBs. A repaired PRB is recomputed, an untrusted one
-    leaves erased and named by the order of its REs, and every other PRB matches the model."""
+    leaves erased and named by the order of its REs, and every other PRB matches the model.
+    ended is driven throughout, and shown, when given, maps the (seq, prb) of each pattern's
+    PRB to the fields of chan_oldest that the bench changes for it."""
     bench = BufferBench(dut, seed=seed, watermark=0xFFFF)
+    bench.ended = ended
     await bench.start()
     rng = random.Random(seed)
     job = Job(layers=2, mods=(1, 2), m=4, c=40, tag=seed & 0xFF, seq=seed % 16, prb_count=273)
@@ -373,6 +384,8 @@ async def run_patterns(dut, seed, patterns):
         entry = bench.entries[-1]
         entry.flip = None
         entry.corrupt = None if pattern is None else pattern[1]
+        if shown is not None and pattern is not None:
+            entry.shown = shown(job.seq, number)
         if outcome is not None:
             counts[outcome] += 1
             dut._log.info("PRB %d: %s, expected %s", number, pattern[0], outcome)
@@ -381,9 +394,7 @@ async def run_patterns(dut, seed, patterns):
         if outcome == "untrusted":
             expect_untrusted(bench, job, number)
         if outcome == "repaired":
-            request = info_of(entry.words)
-            request["recompute"] = 1
-            requests.append(request)
+            requests.append(expected_request(entry))
     for token in bench.expected_tokens:
         token["flags"]["tightened"] = 0
     await bench.run(limit=40000)
@@ -391,6 +402,7 @@ async def run_patterns(dut, seed, patterns):
     assert bench.recomputes == requests, f"recompute requests {bench.recomputes} != {requests}"
     dut._log.info("%d untrusted PRBs erased and named, %d repaired, %d read clean, the rest exact",
                   counts["untrusted"], counts["repaired"], counts["clean"])
+    return bench
 
 
 @cocotb.test(timeout_time=1000, timeout_unit="us")
@@ -440,9 +452,7 @@ async def test_header_untrusted_after_recompute(dut):
                 if token["prb"] == number:
                     token["prb_flags"]["recomputed"] = 1
             bench.expected_parity += [(job.tag, number), (job.tag, number)]
-            request = info_of(entry.words)
-            request["recompute"] = 1
-            requests.append(request)
+            requests.append(expected_request(entry))
     for token in bench.expected_tokens:
         token["flags"]["tightened"] = 0
     await bench.run(limit=40000)
@@ -477,9 +487,7 @@ async def test_header_renamed_after_recompute(dut):
                 if token["prb"] == number:
                     token["prb_flags"]["recomputed"] = 1
             bench.expected_parity.append((job.tag, number))
-            request = info_of(entry.words)
-            request["recompute"] = 1
-            requests.append(request)
+            requests.append(expected_request(entry))
     for token in bench.expected_tokens:
         token["flags"]["tightened"] = 0
     await bench.run(limit=40000)
