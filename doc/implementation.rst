@@ -93,6 +93,9 @@ and no case analysis.
 Results
 -------
 
+The current figures are those of the run at commit ``c44942f`` in the section below. The earlier runs are
+kept because the failing paths are analysed on them.
+
 The figures below were measured by ``make synth`` on ``tdm_top`` at commit ``a386e0f``, after every
 unit was pipelined for the clock. Synthesis took 43 minutes (2,116 s of processor time on 4 threads) on a
 shared machine and peaked at 9.3 GB.
@@ -169,15 +172,16 @@ the RTL did not change, because synthesis sizes cells against its own estimate.
 The clock is met by the layout estimate in both runs and missed by static timing before layout in both.
 The known-issues list records the miss with these figures.
 
-Run at commit f0ed718
+Run at commit c44942f
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` ran again at commit ``f0ed718``, which adds the square of the error magnitude in the
-enumerator, the operand casts of the LLR lanes, the flush rule of ``tdm_lll``, the gain lanes of the LLR
-unit in place of its quarter products, the corrected projection of the QR column, the lane modules of the
-QR column, the LLL and the front-end rotation, and the job table of the search. The changes to the state
-header and to the recovery from a full state buffer are not in it. The run took 31 minutes (1,197 s of
-processor time on 4 threads) on a shared machine and peaked at 9.3 GB.
+The current figures were measured by ``make synth JOBS=1 SYNTH_THREADS=3`` at commit ``c44942f``. Against
+commit ``f0ed718``, the run adds the kept projection copies of the QR column, a copy of the distance for
+each mantissa part of the LLR gain lane, the regularization module of the LLR lane, the three-pass redo
+write of ``tdm_lll``, the state header rules with the release of channel entries by name, the order of the
+oldest live entry in the channel buffer of ``tdm_ingest`` and the header name check of the search loader.
+The run took 17 minutes (1,011 s of synthesis after the lint, and 1,318 s of processor time on 3 threads)
+on a shared machine, beside the layout of ``ingest`` on one core, and peaked at 8,937 MiB.
 
 .. list-table::
    :header-rows: 1
@@ -190,75 +194,141 @@ processor time on 4 threads) on a shared machine and peaked at 9.3 GB.
      - By the layout estimate (ps)
      - Levels on the worst path
    * - ``tdm_ctl``
-     - 21,706
-     - 3,101.6
-     - 29.9
-     - 23.2 or more
-     - 28
+     - 21,861
+     - 3,108.9
+     - -56.5
+     - 33.9 or more
+     - 25
    * - ``tdm_ingest``
-     - 27,849
-     - 8,070.3
-     - 86.8
-     - 23.2 or more
+     - 31,032
+     - 8,540.8
+     - -18.7
+     - 33.9 or more
      - 21
    * - ``tdm_qr``
-     - 248,674
-     - 36,349.0
-     - -313.3
-     - 23.2 or more
-     - 29
+     - 251,166
+     - 36,747.9
+     - -276.4
+     - 32.7
+     - 28
    * - ``tdm_lll``
-     - 327,587
-     - 45,195.2
-     - -176.8
-     - 18.7
-     - 35
+     - 334,434
+     - 45,748.1
+     - -199.3
+     - 33.9 or more
+     - 28
    * - ``tdm_state_buf``
-     - 4,857
-     - 4,102.1
-     - 180.8
-     - 23.2 or more
-     - 25
+     - 3,198
+     - 3,821.9
+     - 253.4
+     - 33.9 or more
+     - 23
    * - ``tdm_search``
-     - 1,908,061
-     - 376,063.0
-     - -496.9
-     - 15.0
-     - 35
+     - 1,922,124
+     - 377,613.9
+     - -294.5
+     - 33.9 or more
+     - 31
    * - ``tdm_llr``
-     - 489,291
-     - 70,944.2
-     - -143.6
-     - 12.4
-     - 27
+     - 496,585
+     - 71,682.2
+     - -166.2
+     - 26.2
+     - 31
    * - ``tdm_out``
-     - 7,277
-     - 1,137.6
-     - 110.1
-     - 23.2 or more
+     - 7,080
+     - 1,116.1
+     - 65.0
+     - 33.9 or more
      - 28
    * - ``tdm_top``
-     - 3,035,396
-     - 544,971.6
-     - -496.9
-     - 12.4
-     - 35
+     - 3,067,539
+     - 548,387.3
+     - -294.5
+     - 26.2
+     - 31
 
-The whole design has 648,397 registers and a total negative slack of -561,075 ps. The area includes 69
-macros: 56 ``fakeram7_64x256`` and 9 ``fakeram7_256x32`` in ``tdm_search``, one ``fakeram7_256x256`` and two
-``fakeram_256x64`` in ``tdm_ingest``, and one ``fakeram7_2048x39`` in ``tdm_state_buf``. The report of the
-layout estimate holds the four latest paths between registers of the whole design, and these lie in
-``tdm_llr``, ``tdm_search`` (twice, in the front-end rotation) and ``tdm_lll``. Every path of the other units
-has at least 23.2 ps to spare by the estimate, but their own worst figure is not reported. The netlist
-holds no latch cell.
+The whole design has 649,888 registers and a total negative slack of -427,963 ps. The area includes the
+same 69 macros as at ``f0ed718``: 56 ``fakeram7_64x256`` and 9 ``fakeram7_256x32`` in ``tdm_search``, one
+``fakeram7_256x256`` and two ``fakeram_256x64`` in ``tdm_ingest``, and one ``fakeram7_2048x39`` in
+``tdm_state_buf``. The synthesis lint found no latch, no combinational loop and no undriven or multiply
+driven net, and the netlist holds no latch cell. All 2,000 worst endpoints fail static timing, from
+-294.5 ps down to -66.8 ps.
 
-The worst static path of ``tdm_llr`` moved from the gain products (-200.3 ps) to the product of the error
-square (``u_sum.e_14`` to ``cross_15``, -143.6 ps), and that of ``tdm_lll`` from the size reduction to the
-rotation lanes (``u_rot`` lane ``gc`` to ``rp_low``, -176.8 ps). ``tdm_search`` got worse, with its worst
-paths from the reciprocal mantissa into the centre products (``u_centre.rcp`` to ``centre_high``,
--496.9 ps, 60 endpoints, against -206.4 ps before), and ``tdm_qr`` has its worst path in the load of the
-scale factor (``u_load.hold_factor`` to ``scale_part``, -313.3 ps). The failing paths below are those of the
-run at ``a386e0f``, and the groups of this run have not been analysed for fan-out.
+The table below gives the worst static path of each unit, by the endpoints inside its instance. The last
+column gives the slack of that path if each cell that drives 12 or more loads took 60 ps, as in the
+section "Failing paths".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 30 10 16
+
+   * - Unit
+     - From
+     - To
+     - Slack (ps)
+     - Buffered (ps)
+   * - ``tdm_ctl``
+     - ``u_log.held_hit``
+     - ``u_log.entry``
+     - -56.5
+     - 102.7
+   * - ``tdm_ingest``
+     - ``u_rebuf.q_head``
+     - ``u_rebuf.seq_prb``
+     - -18.7
+     - 313.6
+   * - ``tdm_qr``
+     - ``u_column`` row ``column``
+     - ``u_column`` row ``dot_part``
+     - -276.4
+     - 16.6
+   * - ``tdm_lll``
+     - ``u_core.u_lovasz.operand``
+     - ``u_core.u_lovasz.sq_middle``
+     - -199.3
+     - 8.8
+   * - ``tdm_state_buf``
+     - ``u_search.u_fe.u_loader.consumer``
+     - ``copy_word``
+     - 253.4
+     - 291.1
+   * - ``tdm_search``
+     - ``u_centre.rcp`` (stage 4)
+     - ``u_centre.centre_low``
+     - -294.5
+     - -9.6
+   * - ``tdm_llr``
+     - ``u_error.ucr_7`` (lane 0, error row 2)
+     - ``u_error.rp_8``
+     - -166.2
+     - -29.1
+   * - ``tdm_out``
+     - ``cur_seq``
+     - ``out_record``
+     - 65.0
+     - 65.0
+
+The path of ``tdm_ingest`` crosses four nets of 23 to 86 loads, which take 493 ps of it, and that of
+``tdm_ctl`` crosses a net of 22 loads (167 ps). Neither path lies in RTL that changed after ``f0ed718``. The
+paths of ``tdm_search`` and ``tdm_llr`` still miss with those nets buffered, so they do not fail by fan-out
+alone. The worst path into ``tdm_state_buf`` starts in the search loader. The worst failing groups are the
+reciprocal mantissa into the centre products of the search (46 endpoints to ``centre_low``, down to -294.5 ps,
+and 57 to ``centre_high``, down to -254.0 ps), the ``column``, ``unit_dot`` and ``unit_update`` operands into
+the dot and update products of the QR rows (-276.4 ps, -227.0 ps and -224.5 ps, 429 endpoints in all), and the
+products of ``b_3``, ``diag_1`` and ``symbol`` in the enumerator (-212.3 ps and below).
+
+The report of the layout estimate holds the four latest paths between registers of the whole design.
+Three lie in the error rows of lane 0 of ``tdm_llr``, from ``u_error.ucr_7`` to ``u_error.rp_8`` (26.2 ps,
+33.1 ps and 33.9 ps), and one in ``tdm_qr``, from ``u_scale.mant_copy`` to ``u_scale.unit_part`` (32.7 ps).
+Every path of the other units has at least 33.9 ps to spare by the estimate, but their own worst figure
+is not reported.
+
+Against ``f0ed718`` (worst setup slack -496.9 ps, 12.4 ps by the layout estimate, 3,035,396 cells and
+544,971.6 um2), the worst slack rose by 202.4 ps and the estimate by 13.8 ps, the search moved from
+-496.9 ps to -294.5 ps on the same reciprocal registers, ``tdm_ctl`` and ``tdm_ingest`` dropped below zero
+on paths whose RTL did not change (from 29.9 ps and 86.8 ps), and the design grew by 32,143 cells and
+3,415.7 um2.
 
 Reading the figures
 ~~~~~~~~~~~~~~~~~~~
@@ -511,12 +581,12 @@ queues (8) has not been swept.
 Failing paths
 -------------
 
-Every multiply of 16x16 or wider now takes both operands from registers and ends in a register, and the
-wider products are split into partial products and their sum. All 2,000 worst endpoints of the run above
+Every multiply of 16x16 or wider now takes both operands from registers and ends in a register, and the wider
+products are split into partial products and their sum. All 2,000 worst endpoints of the run at ``a386e0f``
 still fail static timing, from -307.9 ps down to -87.6 ps. The table groups them by start and end register,
 worst first. The last column gives the slack of the unit's worst path if each cell that drives 12 or more
-loads took 60 ps, a typical delay once the net is buffered. Where that figure is positive, the path fails
-only because of an unbuffered high fan-out net, which the layout buffers.
+loads took 60 ps, a typical delay once the net is buffered. Where that figure is positive, the path fails only
+because of an unbuffered high fan-out net, which the layout buffers.
 
 .. list-table::
    :header-rows: 1
