@@ -755,6 +755,9 @@ in for these selects, and their delay has not been measured.
 
 Three instances were laid out again after the state header rules and the single parents register of the
 enumerator changed their RTL, each with ``make pnr-<instance> PNR_CORES=2`` or 3. Each met every goal.
+``ingest`` was then laid out once more with ``make pnr-ingest PNR_CORES=1`` at commit ``c44942f``, after the
+channel buffer began to keep the allocation order of its entries, and met every goal at that attempt. The
+table gives that layout.
 
 .. list-table::
    :header-rows: 1
@@ -797,17 +800,25 @@ enumerator changed their RTL, each with ``make pnr-<instance> PNR_CORES=2`` or 3
      - 0
      - proved
    * - ``ingest``
-     - ``c172937``
-     - 35,467
-     - 9,007.1
-     - 32.0
-     - 105.7
-     - 63.9
-     - 590.9
-     - 17.9
+     - ``c44942f``
+     - 37,225
+     - 9,172.0
+     - 32.4
+     - 52.5
+     - 73.3
+     - 557.6
+     - 33.7
      - 0
      - 0
      - proved
+
+The layout of ``ingest`` at ``c44942f`` started from 30,046 cells of synthesis. It took 751 s on one core,
+beside the synthesis of the whole design, and peaked at 0.7 GB. At ``c172937`` the instance had 35,467 cells
+and 105.7 ps of setup slack at the slow corner. Its worst setup path at the slow corner now runs from the
+input ``job_data`` to ``u_chbuf.allocated`` and holds 29 hold buffers with 853 ps of delay. The flow adds them
+to meet hold from the inputs, whose minimum input delay (33 ps) lies far below the latency of the clock tree
+at the register (262 ps at the slow corner). The worst path between registers (``u_re_in.out_data`` to
+``u_jobs.head_job``) has 92.5 ps to spare.
 
 What is not met
 ~~~~~~~~~~~~~~~
