@@ -7,7 +7,7 @@ from cocotb.types import LogicArray
 import tdm_regs as regs
 import tdm_words as words
 from tdm_model.job import Job
-from tdm_top_env import CheckError, make_stimulus, setup
+from tdm_top_env import CheckError, allow_replays, make_stimulus, setup
 from test_top_errors import RECOVERY_LIMIT, clear_events, read_events, report_recovery
 from test_top_recovery import read_log
 
@@ -18,6 +18,10 @@ ENTRY_SHIFT = 9
 
 # Give up on a job that is not idle this long after its data, then abort it
 HANG_LIMIT = 10000
+
+# Outcomes of the corrupted PRB
+ERASED = "erased"
+RECOMPUTED = "recomputed"
 
 # First flipped bit per header word, on the PRB and channel entry in word 1 and the tag and
 # sequence number in word 4
@@ -177,7 +181,7 @@ def counted_cases(count):
         plural = "" if count == 1 else "s"
         name = f"header word{'s' if len(corrupted_words) > 1 else ''} " \
                f"{', '.join(map(str, corrupted_words))} with {count} bit{plural} flipped"
-        cases.append((name, {word: flip_masks(word, count) for word in corrupted_words}))
+        cases.append((name, {word: flip_masks(word, count) for word in corrupted_words}, ERASED))
     return cases
 
 
@@ -209,12 +213,15 @@ def mixed_cases():
     seq = [field_bit(("job", "seq"), bit) for bit in (0, 1)]
     tag = [field_bit(("job", "tag"), bit) for bit in (0, 1)]
     return [
-        ("one RAM flip and two copy flips in the PRB", mixed_masks(prb[:1], prb)),
-        ("one RAM flip and two copy flips in the channel entry", mixed_masks(channel[:1], channel)),
-        ("two RAM flips in the PRB and one copy flip", mixed_masks(prb, prb[:1])),
-        ("two RAM flips in the channel entry and one copy flip", mixed_masks(channel, channel[1:])),
-        ("one RAM flip and two copy flips in the sequence number", mixed_masks(seq[:1], seq)),
-        ("two RAM flips in the tag and one copy flip", mixed_masks(tag, tag[:1])),
+        ("one RAM flip and two copy flips in the PRB", mixed_masks(prb[:1], prb), ERASED),
+        ("one RAM flip and two copy flips in the channel entry", mixed_masks(channel[:1], channel),
+         RECOMPUTED),
+        ("two RAM flips in the PRB and one copy flip", mixed_masks(prb, prb[:1]), ERASED),
+        ("two RAM flips in the channel entry and one copy flip", mixed_masks(channel, channel[1:]),
+         ERASED),
+        ("one RAM flip and two copy flips in the sequence number", mixed_masks(seq[:1], seq),
+         ERASED),
+        ("two RAM flips in the tag and one copy flip", mixed_masks(tag, tag[:1]), ERASED),
     ]
 
 
@@ -232,14 +239,20 @@ async def run_header_cases(dut, seed, cases):
     dut._log.info("clean job: idle after %d cycles", reference)
 
     failures = []
-    for index, (name, flips) in enumerate(cases):
+    for index, (name, flips, outcome) in enumerate(cases):
         tag = 10 + index
         stim = make_stimulus(hit_job(tag, 30), seed, ebn0_db=20.0)
-        stim.prbs[1].erased = True
         target = stim.job.first_prb + 1
+        erased_prbs = int(outcome == ERASED)
+        if outcome == ERASED:
+            stim.prbs[1].erased = True
+        else:
+            stim.prbs[1].recomputed = True
+            allow_replays([stim], 0, 1)
         stores = ["RAM"] + list(store.copies)
-        dut._log.info("%s: masks %s", name, {word: dict(zip(stores, map(hex, masks)))
-                                              for word, masks in flips.items()})
+        dut._log.info("%s: masks %s, PRB %d expected %s", name,
+                      {word: dict(zip(stores, map(hex, masks))) for word, masks in flips.items()},
+                      target, outcome)
         job_expect, idle_cycle, hit_cycle, status, start = await run_hit(env, store, stim, flips)
         if idle_cycle is None:
             failures.append(f"{name}: not idle {HANG_LIMIT} cycles after the data started "
@@ -257,9 +270,10 @@ async def run_header_cases(dut, seed, cases):
         if [(prb, job_tag) for _, prb, job_tag in hits] != [(target, tag)]:
             failures.append(f"{name}: state parity log entries {hits}, expected one for PRB "
                             f"{target} of tag {tag}")
-        if events[regs.EV_PARITY_STATE] != 1 or events[regs.EV_PRB_ERASED] != 1:
+        if events[regs.EV_PARITY_STATE] != 1 or events[regs.EV_PRB_ERASED] != erased_prbs:
             failures.append(f"{name}: PARITY_STATE count {events[regs.EV_PARITY_STATE]} and "
-                            f"PRB_ERASED count {events[regs.EV_PRB_ERASED]}, expected 1 and 1")
+                            f"PRB_ERASED count {events[regs.EV_PRB_ERASED]}, expected 1 and "
+                            f"{erased_prbs}")
 
         # Time the recovery from the hit and against the clean job
         if hit_cycle is None:
