@@ -225,6 +225,27 @@ def mixed_cases():
     ]
 
 
+def same_masks(bits):
+    # Flip the named (word, bit) pairs alike in every store
+    masks = {}
+    for word, bit in bits:
+        masks.setdefault(word, [0, 0, 0])
+        masks[word] = [mask | 1 << bit for mask in masks[word]]
+    return masks
+
+
+def same_cases():
+    """Two flips of the sequence number, of the PRB and of both, alike in every store."""
+    seq = [field_bit(("job", "seq"), bit) for bit in (0, 1)]
+    prb = [field_bit(("prb",), bit) for bit in (0, 1)]
+    return [
+        ("two flips in the sequence number of every store", same_masks(seq), ERASED),
+        ("two flips in the PRB of every store", same_masks(prb), ERASED),
+        ("two flips in the sequence number and two in the PRB of every store",
+         same_masks(seq + prb), ERASED),
+    ]
+
+
 async def run_header_cases(dut, seed, cases):
     env = await setup(dut, seed, input_gaps=0.0, backpressure=0.0)
     env.limit_cycles(400000)
@@ -321,3 +342,8 @@ async def test_header_all_bits(dut):
 @cocotb.test()
 async def test_header_mixed(dut):
     await run_header_cases(dut, 125, mixed_cases())
+
+
+@cocotb.test()
+async def test_header_same_flips(dut):
+    await run_header_cases(dut, 126, same_cases())
