@@ -185,14 +185,18 @@ def counted_cases(count):
     return cases
 
 
-def field_bit(path, index=0):
-    """Header word and bit of bit `index` of a field of the state header."""
+def field_bit(path, index=0, element=None):
+    """Header word and bit of bit `index` of a field, or of one element of an array field."""
     values = {"info": {}}
     inner = values["info"]
     for name in path[:-1]:
         inner[name] = {}
         inner = inner[name]
-    inner[path[-1]] = 1 << index
+    if element is None:
+        inner[path[-1]] = 1 << index
+    else:
+        inner[path[-1]] = [1 << index if position == element else 0
+                           for position in range(element + 1)]
     position = words.pack(words.STATE_HDR, values).bit_length() - 1
     return divmod(position, DATA_BITS)
 
@@ -244,6 +248,23 @@ def same_cases():
         ("two flips in the sequence number and two in the PRB of every store",
          same_masks(seq + prb), ERASED),
     ]
+
+
+def copy_job_cases():
+    """One RAM flip and two copy flips in one job field, in the same header word."""
+    fields = [
+        ("the layer count", [field_bit(("job", "layers"), bit) for bit in (0, 1)]),
+        ("the modulation of layer 0", [field_bit(("job", "mods"), bit, 0) for bit in (0, 1)]),
+        ("C", [field_bit(("job", "c"), bit) for bit in (0, 1)]),
+        ("the tag", [field_bit(("job", "tag"), bit) for bit in (0, 1)]),
+    ]
+    cases = []
+    for name, bits in fields:
+        if bits[0][0] != bits[1][0]:
+            raise CheckError(f"the two flipped bits of {name} lie in different header words")
+        cases.append((f"one RAM flip and two copy flips in {name}", mixed_masks(bits[:1], bits),
+                      RECOMPUTED))
+    return cases
 
 
 async def run_header_cases(dut, seed, cases):
@@ -347,3 +368,8 @@ async def test_header_mixed(dut):
 @cocotb.test()
 async def test_header_same_flips(dut):
     await run_header_cases(dut, 126, same_cases())
+
+
+@cocotb.test()
+async def test_header_copy_job(dut):
+    await run_header_cases(dut, 127, copy_job_cases())
