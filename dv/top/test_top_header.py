@@ -7,7 +7,7 @@ from cocotb.types import LogicArray
 import tdm_regs as regs
 import tdm_words as words
 from tdm_model.job import Job
-from tdm_top_env import CheckError, make_stimulus, setup
+from tdm_top_env import CheckError, allow_replays, make_stimulus, setup
 from test_top_errors import RECOVERY_LIMIT, clear_events, read_events, report_recovery
 from test_top_recovery import read_log
 
@@ -18,6 +18,10 @@ ENTRY_SHIFT = 9
 
 # Give up on a job that is not idle this long after its data, then abort it
 HANG_LIMIT = 10000
+
+# Outcomes of the corrupted PRB
+ERASED = "erased"
+RECOMPUTED = "recomputed"
 
 # First flipped bit per header word, on the PRB and channel entry in word 1 and the tag and
 # sequence number in word 4
@@ -113,9 +117,10 @@ def flip_masks(word, count):
     return masks
 
 
-def hit_job(tag, first_prb):
+def hit_job(tag, first_prb, prb_count=2):
     return Job(layers=4, mods=(1, 2, 3, 0) + (0,) * 4, m=4, c=48, adaptive_en=1, lll_en=1,
-               delta=90, swap_cap=255, llr_scale=24, tag=tag, first_prb=first_prb, prb_count=2)
+               delta=90, swap_cap=255, llr_scale=24, tag=tag, first_prb=first_prb,
+               prb_count=prb_count)
 
 
 async def run_hit(env, store, stim, flips):
@@ -177,18 +182,22 @@ def counted_cases(count):
         plural = "" if count == 1 else "s"
         name = f"header word{'s' if len(corrupted_words) > 1 else ''} " \
                f"{', '.join(map(str, corrupted_words))} with {count} bit{plural} flipped"
-        cases.append((name, {word: flip_masks(word, count) for word in corrupted_words}))
+        cases.append((name, {word: flip_masks(word, count) for word in corrupted_words}, ERASED))
     return cases
 
 
-def field_bit(path, index=0):
-    """Header word and bit of bit `index` of a field of the state header."""
+def field_bit(path, index=0, element=None):
+    """Header word and bit of bit `index` of a field, or of one element of an array field."""
     values = {"info": {}}
     inner = values["info"]
     for name in path[:-1]:
         inner[name] = {}
         inner = inner[name]
-    inner[path[-1]] = 1 << index
+    if element is None:
+        inner[path[-1]] = 1 << index
+    else:
+        inner[path[-1]] = [1 << index if position == element else 0
+                           for position in range(element + 1)]
     position = words.pack(words.STATE_HDR, values).bit_length() - 1
     return divmod(position, DATA_BITS)
 
@@ -209,22 +218,63 @@ def mixed_cases():
     seq = [field_bit(("job", "seq"), bit) for bit in (0, 1)]
     tag = [field_bit(("job", "tag"), bit) for bit in (0, 1)]
     return [
-        ("one RAM flip and two copy flips in the PRB", mixed_masks(prb[:1], prb)),
-        ("one RAM flip and two copy flips in the channel entry", mixed_masks(channel[:1], channel)),
-        ("two RAM flips in the PRB and one copy flip", mixed_masks(prb, prb[:1])),
-        ("two RAM flips in the channel entry and one copy flip", mixed_masks(channel, channel[1:])),
-        ("one RAM flip and two copy flips in the sequence number", mixed_masks(seq[:1], seq)),
-        ("two RAM flips in the tag and one copy flip", mixed_masks(tag, tag[:1])),
+        ("one RAM flip and two copy flips in the PRB", mixed_masks(prb[:1], prb), ERASED),
+        ("one RAM flip and two copy flips in the channel entry", mixed_masks(channel[:1], channel),
+         RECOMPUTED),
+        ("two RAM flips in the PRB and one copy flip", mixed_masks(prb, prb[:1]), ERASED),
+        ("two RAM flips in the channel entry and one copy flip", mixed_masks(channel, channel[1:]),
+         ERASED),
+        ("one RAM flip and two copy flips in the sequence number", mixed_masks(seq[:1], seq),
+         ERASED),
+        ("two RAM flips in the tag and one copy flip", mixed_masks(tag, tag[:1]), ERASED),
     ]
 
 
-async def run_header_cases(dut, seed, cases):
+def same_masks(bits):
+    # Flip the named (word, bit) pairs alike in every store
+    masks = {}
+    for word, bit in bits:
+        masks.setdefault(word, [0, 0, 0])
+        masks[word] = [mask | 1 << bit for mask in masks[word]]
+    return masks
+
+
+def same_cases():
+    """Two flips of the sequence number, of the PRB and of both, alike in every store."""
+    seq = [field_bit(("job", "seq"), bit) for bit in (0, 1)]
+    prb = [field_bit(("prb",), bit) for bit in (0, 1)]
+    return [
+        ("two flips in the sequence number of every store", same_masks(seq), ERASED),
+        ("two flips in the PRB of every store", same_masks(prb), ERASED),
+        ("two flips in the sequence number and two in the PRB of every store",
+         same_masks(seq + prb), ERASED),
+    ]
+
+
+def copy_job_cases():
+    """One RAM flip and two copy flips in one job field, in the same header word."""
+    fields = [
+        ("the layer count", [field_bit(("job", "layers"), bit) for bit in (0, 1)]),
+        ("the modulation of layer 0", [field_bit(("job", "mods"), bit, 0) for bit in (0, 1)]),
+        ("C", [field_bit(("job", "c"), bit) for bit in (0, 1)]),
+        ("the tag", [field_bit(("job", "tag"), bit) for bit in (0, 1)]),
+    ]
+    cases = []
+    for name, bits in fields:
+        if bits[0][0] != bits[1][0]:
+            raise CheckError(f"the two flipped bits of {name} lie in different header words")
+        cases.append((f"one RAM flip and two copy flips in {name}", mixed_masks(bits[:1], bits),
+                      RECOMPUTED))
+    return cases
+
+
+async def run_header_cases(dut, seed, cases, prb_count=2):
     env = await setup(dut, seed, input_gaps=0.0, backpressure=0.0)
     env.limit_cycles(400000)
     store = StateStore(dut)
 
     # Time the clean job, which is the traffic before the hits
-    reference_stim = make_stimulus(hit_job(1, 30), seed, ebn0_db=20.0)
+    reference_stim = make_stimulus(hit_job(1, 30, prb_count), seed, ebn0_db=20.0)
     start = env.cycle
     await env.run_job(reference_stim)
     await env.wait_idle()
@@ -232,14 +282,20 @@ async def run_header_cases(dut, seed, cases):
     dut._log.info("clean job: idle after %d cycles", reference)
 
     failures = []
-    for index, (name, flips) in enumerate(cases):
+    for index, (name, flips, outcome) in enumerate(cases):
         tag = 10 + index
-        stim = make_stimulus(hit_job(tag, 30), seed, ebn0_db=20.0)
-        stim.prbs[1].erased = True
+        stim = make_stimulus(hit_job(tag, 30, prb_count), seed, ebn0_db=20.0)
         target = stim.job.first_prb + 1
+        erased_prbs = int(outcome == ERASED)
+        if outcome == ERASED:
+            stim.prbs[1].erased = True
+        else:
+            stim.prbs[1].recomputed = True
+            allow_replays([stim], 0, 1)
         stores = ["RAM"] + list(store.copies)
-        dut._log.info("%s: masks %s", name, {word: dict(zip(stores, map(hex, masks)))
-                                              for word, masks in flips.items()})
+        dut._log.info("%s: masks %s, PRB %d expected %s", name,
+                      {word: dict(zip(stores, map(hex, masks))) for word, masks in flips.items()},
+                      target, outcome)
         job_expect, idle_cycle, hit_cycle, status, start = await run_hit(env, store, stim, flips)
         if idle_cycle is None:
             failures.append(f"{name}: not idle {HANG_LIMIT} cycles after the data started "
@@ -257,13 +313,19 @@ async def run_header_cases(dut, seed, cases):
         if [(prb, job_tag) for _, prb, job_tag in hits] != [(target, tag)]:
             failures.append(f"{name}: state parity log entries {hits}, expected one for PRB "
                             f"{target} of tag {tag}")
-        if events[regs.EV_PARITY_STATE] != 1 or events[regs.EV_PRB_ERASED] != 1:
+        if events[regs.EV_PARITY_STATE] != 1 or events[regs.EV_PRB_ERASED] != erased_prbs:
             failures.append(f"{name}: PARITY_STATE count {events[regs.EV_PARITY_STATE]} and "
-                            f"PRB_ERASED count {events[regs.EV_PRB_ERASED]}, expected 1 and 1")
+                            f"PRB_ERASED count {events[regs.EV_PRB_ERASED]}, expected 1 and "
+                            f"{erased_prbs}")
 
         # Time the recovery from the hit and against the clean job
         if hit_cycle is None:
             failures.append(f"{name}: no state parity event")
+        elif prb_count > 2:
+            # The PRBs behind the hit are still in flight, so only the added time is held to
+            # the limit
+            dut._log.info("%s: idle %d cycles after the parity event, with %d PRBs behind it",
+                          name, idle_cycle - hit_cycle, prb_count - 2)
         else:
             from_hit = idle_cycle - hit_cycle
             dut._log.info("%s: idle %d cycles after the parity event (limit %d)", name, from_hit,
@@ -307,3 +369,19 @@ async def test_header_all_bits(dut):
 @cocotb.test()
 async def test_header_mixed(dut):
     await run_header_cases(dut, 125, mixed_cases())
+
+
+@cocotb.test()
+async def test_header_same_flips(dut):
+    await run_header_cases(dut, 126, same_cases())
+
+
+@cocotb.test()
+async def test_header_copy_job(dut):
+    await run_header_cases(dut, 127, copy_job_cases())
+
+
+@cocotb.test()
+async def test_header_traffic_behind(dut):
+    cases = same_cases() + [mixed_cases()[1], copy_job_cases()[0]]
+    await run_header_cases(dut, 128, cases, prb_count=4)
