@@ -37,6 +37,13 @@ PRB_INFO_FIELDS = [
     ("recomputed", 1),
 ]
 
+CHAN_ENTRY_FIELDS = [
+    ("flag", 1),
+    ("seq", 4),
+    ("prb", 9),
+    ("entry", 3),
+]
+
 RE_FIELDS = [
     ("job", JOB_W),
     ("prb", 9),
@@ -309,3 +316,52 @@ def expected_tokens(result):
                 "y": y,
             })
     return tokens
+
+
+class ChannelEntries:
+    """Channel entries in the order that the PRB records name them, and the oldest live one.
+
+    The unit takes an entry when a PRB opens, before its record leaves, so an entry can be live in
+    the unit and not yet known here. Such an entry is younger than every entry named by a record.
+    """
+
+    def __init__(self):
+        self.held = []
+        self.stale = set()
+        self.live_records = []
+
+    def job_started(self, seq):
+        # Count later records of this sequence number as the new job's
+        self.stale.discard(seq)
+
+    def record(self, record):
+        # Forget what was held under this index, which the unit has freed to take it again
+        self.held = [item for item in self.held if item["entry"] != record["chan_entry"]]
+        live = record["seq"] not in self.stale
+        self.held.append({"entry": record["chan_entry"], "seq": record["seq"], "prb": record["prb"],
+                          "live": live})
+        if live:
+            self.live_records.append((record["seq"], record["prb"], record["chan_entry"]))
+
+    def release(self, word):
+        fields = unpack(CHAN_ENTRY_FIELDS, word)
+        if fields["flag"]:
+            # Release every live entry of that name
+            self.held = [item for item in self.held
+                         if not (item["live"] and item["seq"] == fields["seq"] and item["prb"] == fields["prb"])]
+        else:
+            self.held = [item for item in self.held if item["entry"] != fields["entry"]]
+
+    def abort(self, started_seqs):
+        """Every held entry waits for its ended job, and so do the records still to come of every
+        job started before the abort."""
+        for item in self.held:
+            item["live"] = False
+        self.stale |= set(started_seqs)
+
+    def oldest(self):
+        """(seq, prb, entry) of the oldest live entry named by a record, or None."""
+        for item in self.held:
+            if item["live"]:
+                return item["seq"], item["prb"], item["entry"]
+        return None

@@ -9,11 +9,13 @@ from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from ingest_rules import (
     CH_BEATS,
+    CHAN_ENTRY_FIELDS,
     JOB_FIELDS,
     PRB_BEATS_RE,
     PRB_INFO_FIELDS,
     RE_FIELDS,
     RE_PER_PRB,
+    ChannelEntries,
     Job,
     apply_rules,
     expected_records,
@@ -28,6 +30,7 @@ EV_FRAMING_CH = 0
 EV_FRAMING_RE = 1
 EV_PARITY_RE = 3
 TIMEOUT_CYCLES = 200_000
+OLDEST_ERRORS_LOGGED = 10
 
 
 def beats_to_frames(beats):
@@ -65,9 +68,14 @@ class Env:
         self.read_gap_rate = 0.2
         self.free_delay = (0, 20)
         self.free_by_name = False
+        self.auto_free = True
         self.record_delay = 0
         self.seq_counter = 0
         self.cycle = 0
+        self.oldest_checks = 0
+        self.oldest_named = 0
+        self.oldest_errors = []
+        self.oldest_seen = []
         self.clear()
 
     def clear(self):
@@ -95,6 +103,10 @@ class Env:
         self.request_up = False
         self.free_queue = []
         self.transfers = {}
+        self.entries = ChannelEntries()
+        self.oldest_due = None
+        self.oldest_pending = None
+        self.aborted = False
 
     # Set up
     async def start(self):
@@ -135,9 +147,13 @@ class Env:
             await RisingEdge(dut.clk)
             self.cycle += 1
             self.apply_transfers()
+            snapshot = (self.entries.oldest(), len(self.entries.live_records))
             self.drive()
             await ReadOnly()
             self.sample()
+
+            # chan_oldest is registered, so it shows the entries of this cycle in the next one
+            self.oldest_due = snapshot + (self.aborted,) if int(dut.rst_n.value) else None
 
     def drive(self):
         dut = self.dut
@@ -148,9 +164,12 @@ class Env:
             _, seq = self.records_due.pop(0)
             self.closed.add(seq)
             self.ended.discard(seq)
+        self.aborted = self.abort_now
         if self.abort_now:
             self.ended |= {job.seq for job in self.started if job.seq not in self.closed}
             self.log.info("abort, ended jobs %s", sorted(self.ended))
+            self.entries.abort(job.seq for job in self.started)
+            self.oldest_pending = None
 
             # The front end returns no entry of an ended job, and tdm_qr stops reading one
             self.free_queue = [item for item in self.free_queue if item[2] not in self.ended]
@@ -218,7 +237,8 @@ class Env:
         if int(dut.chan_rvalid.value):
             self.transfers["rdata"] = (int(dut.chan_rdata.value), int(dut.chan_perr.value))
         if int(dut.free_valid.value) and int(dut.free_ready.value):
-            self.transfers["free"] = True
+            self.transfers["free"] = int(dut.free_data.value)
+        self.check_oldest()
         hits = int(dut.event_hit.value)
         info = int(dut.event_info.value) if hits else 0
         for bit in self.events:
@@ -233,10 +253,13 @@ class Env:
             job = self.queue.pop(0)
             self.started.append(job)
             self.closed.discard(job.seq)
+            self.entries.job_started(job.seq)
         if "prb" in transfers:
             record = unpack(PRB_INFO_FIELDS, transfers["prb"])
             record.update(unpack(JOB_FIELDS, record.pop("job")))
             self.records.append(record)
+            self.entries.record(record)
+            self.check_pending_oldest()
             if record["seq"] in self.ended:
                 pass
             elif record["erased"]:
@@ -259,6 +282,7 @@ class Env:
                 self.reader = None
         if "free" in transfers:
             self.free_queue.pop(0)
+            self.entries.release(transfers["free"])
         if "re" in transfers:
             token = unpack(RE_FIELDS, transfers["re"])
             token.update(unpack(JOB_FIELDS, token.pop("job")))
@@ -269,7 +293,58 @@ class Env:
             if len(self.tokens) % 1000 == 0:
                 self.log.info("%d RE tokens out", len(self.tokens))
 
+    def check_oldest(self):
+        """Compare chan_oldest with the entries of the cycle before."""
+        if self.oldest_due is None:
+            return
+        expected, known, aborted = self.oldest_due
+        fields = unpack(CHAN_ENTRY_FIELDS, int(self.dut.chan_oldest.value))
+        seen = (fields["seq"], fields["prb"], fields["entry"]) if fields["flag"] else None
+        if not self.oldest_seen or self.oldest_seen[-1][1] != seen:
+            self.oldest_seen.append((self.cycle, seen))
+        self.oldest_checks += 1
+
+        # Check the named entry, or an entry whose record has not left yet
+        if aborted:
+            self.oldest_mismatch(seen, None, "after an abort")
+        elif expected is not None:
+            self.oldest_named += 1
+            self.oldest_mismatch(seen, expected, "")
+        elif seen is not None:
+            if self.oldest_pending is not None and self.oldest_pending[0] == known:
+                self.oldest_mismatch(seen, self.oldest_pending[1], "before its record")
+            else:
+                self.oldest_pending = (known, seen)
+                self.check_pending_oldest()
+
+    def check_pending_oldest(self):
+        """An entry shown before its record must be the one that the next live record names."""
+        if self.oldest_pending is None:
+            return
+        index, seen = self.oldest_pending
+        if index < len(self.entries.live_records):
+            self.oldest_pending = None
+            self.oldest_mismatch(seen, self.entries.live_records[index], "ahead of its record")
+
+    def oldest_mismatch(self, seen, expected, where):
+        if seen == expected:
+            return
+        message = f"cycle {self.cycle}: chan_oldest {seen} {where}, expected {expected} (seq, prb, entry)"
+        if len(self.oldest_errors) < OLDEST_ERRORS_LOGGED:
+            self.log.error(message)
+        self.oldest_errors.append(message)
+
+    def assert_oldest(self):
+        """Fail on any chan_oldest mismatch so far."""
+        assert self.oldest_checks > 0, "chan_oldest never checked"
+        assert not self.oldest_errors, (f"{len(self.oldest_errors)} chan_oldest mismatches, first: "
+                                        f"{self.oldest_errors[0]}")
+        self.log.info("chan_oldest matched the model on %d cycles, %d of them naming a recorded entry",
+                      self.oldest_checks, self.oldest_named)
+
     def free_later(self, entry, seq, prb):
+        if not self.auto_free:
+            return
         low, high = self.free_delay
         if self.free_by_name:
             # Release by name, as tdm_chan_free_t packs it, with the entry field zero
@@ -286,6 +361,7 @@ class Env:
                     and self.ch_src.idle() and self.re_src.idle()):
                 await ClockCycles(self.dut.clk, 20)
                 if not int(self.dut.busy.value):
+                    self.assert_oldest()
                     return
         raise AssertionError(f"not idle after {limit} cycles: {len(self.tokens)}/{expected_tokens} tokens, "
                              f"{len(self.records)}/{expected_records} records, busy {int(self.dut.busy.value)}")
