@@ -21,6 +21,7 @@ from ingest_rules import (
     expected_records,
     expected_tokens,
     job_beats,
+    pack,
     prb_beats,
     unpack,
 )
@@ -679,6 +680,170 @@ async def test_free_by_name(dut):
     compare_records(env, ch_result)
     compare_tokens(env, re_result)
     dut._log.info("%d PRB records, every channel entry released by name", len(env.records))
+
+
+async def wait_until(env, condition, what, limit=20000):
+    for _ in range(limit):
+        await RisingEdge(env.dut.clk)
+        if condition():
+            return
+    raise AssertionError(f"{what} not reached after {limit} cycles")
+
+
+def oldest_now(env):
+    """chan_oldest as last sampled, (seq, prb, entry) or None."""
+    return env.oldest_seen[-1][1] if env.oldest_seen else None
+
+
+def named(record):
+    return record["seq"], record["prb"], record["chan_entry"]
+
+
+async def release_now(env, record, by_name):
+    """Return one channel entry, by name or by index, and give chan_oldest time to follow."""
+    if by_name:
+        word = pack(CHAN_ENTRY_FIELDS, {"flag": 1, "seq": record["seq"], "prb": record["prb"]})
+    else:
+        word = pack(CHAN_ENTRY_FIELDS, {"entry": record["chan_entry"]})
+    env.free_queue.append((env.cycle, word, record["seq"]))
+    await wait_until(env, lambda: not env.free_queue, "release")
+    await ClockCycles(env.dut.clk, 3)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_oldest_release_order(dut):
+    """Channel entries released out of allocation order, by name and by index, with freed indices
+    taken again by a later job: chan_oldest follows the oldest entry that remains."""
+    env = await make_env(dut, 91)
+    env.auto_free = False
+    env.prb_ready_rate = 1.0
+    env.re_ready_rate = 1.0
+    rng = random.Random(92)
+    job_a = env.new_job(0x61, 40, 8)
+    job_b = env.new_job(0x62, 50, 2)
+    jobs = [job_a, job_b]
+    for job in jobs:
+        env.push(job)
+    ch_beats = [beat for job in jobs for beat in job_beats(rng, job, CH_BEATS)]
+    re_beats = [beat for job in jobs for beat in job_beats(rng, job, PRB_BEATS_RE)]
+    ch_result = apply_rules(jobs, ch_beats, CH_BEATS)
+    re_result = apply_rules(jobs, re_beats, PRB_BEATS_RE)
+    cocotb.start_soon(env.send(env.ch_src, ch_beats))
+    cocotb.start_soon(env.send(env.re_src, re_beats))
+
+    # Fill all eight entries with A
+    await wait_until(env, lambda: len(env.records) == 8 and not env.records_to_read and env.reader is None,
+                     "eight records of A read")
+    await ClockCycles(dut.clk, 3)
+    by_prb = {record["prb"]: record for record in env.records}
+    held = list(env.records)
+    dut._log.info("A holds entries %s", [record["chan_entry"] for record in held])
+    assert oldest_now(env) == named(held[0]), f"chan_oldest {oldest_now(env)}, expected {named(held[0])}"
+
+    async def release(prb, by_name):
+        record = by_prb[prb]
+        await release_now(env, record, by_name)
+        held.remove(record)
+        expected = named(held[0]) if held else None
+        dut._log.info("PRB %d released by %s, chan_oldest %s", prb, "name" if by_name else "index",
+                      oldest_now(env))
+        assert oldest_now(env) == expected, f"chan_oldest {oldest_now(env)}, expected {expected}"
+
+    # Release a younger entry, then the oldest, so that B takes both freed indices
+    await release(43, True)
+    await release(40, False)
+    await wait_until(env, lambda: len(env.records) == 10 and not env.records_to_read and env.reader is None,
+                     "records of B read")
+    await ClockCycles(dut.clk, 3)
+    for record in env.records[8:]:
+        by_prb[record["prb"]] = record
+        held.append(record)
+    dut._log.info("B took entries %s", [record["chan_entry"] for record in env.records[8:]])
+    assert {by_prb[50]["chan_entry"], by_prb[51]["chan_entry"]} == {by_prb[40]["chan_entry"],
+                                                                    by_prb[43]["chan_entry"]}, \
+        "B did not reuse the freed entries"
+
+    # Release oldest and younger entries in turn until B's lower indices are the oldest left
+    for prb, by_name in [(41, False), (44, True), (42, True), (45, False), (47, True), (46, False),
+                         (50, True), (51, False)]:
+        if prb == 46:
+            assert min(record["chan_entry"] for record in held) < by_prb[46]["chan_entry"], \
+                "no held entry has a lower index than the oldest"
+        await release(prb, by_name)
+
+    await env.wait_idle(len(re_result.prbs) * RE_PER_PRB, len(ch_result.prbs))
+    compare_records(env, ch_result)
+    compare_tokens(env, re_result)
+    dut._log.info("chan_oldest followed %d releases out of order", 10)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_oldest_abort_held(dut):
+    """An abort with entries held, one of them open: no entry of the ended job shows on chan_oldest
+    while it waits, and the entries of the next job are named in order."""
+    env = await make_env(dut, 93)
+    env.auto_free = False
+    env.prb_ready_rate = 1.0
+    env.record_delay = 600
+    rng = random.Random(94)
+    job_a = env.new_job(0x63, 10, 5)
+    live = env.new_job(0x64, 20, 2)
+    env.push(job_a)
+    cocotb.start_soon(env.send(env.ch_src, job_beats(rng, job_a, CH_BEATS)))
+    cocotb.start_soon(env.send(env.re_src, job_beats(rng, job_a, PRB_BEATS_RE)))
+
+    # Wait for four records, with the fifth PRB open
+    await wait_until(env, lambda: len(env.records) == 4, "four records of A")
+    await ClockCycles(dut.clk, 5)
+    first = env.records[0]
+    assert oldest_now(env) == named(first), f"chan_oldest {oldest_now(env)}, expected {named(first)}"
+    await release_now(env, first, True)
+    assert oldest_now(env) == named(env.records[1]), "chan_oldest did not move to A's second PRB"
+    zombies = {record["chan_entry"] for record in env.records[1:]}
+
+    env.abort_now = True
+    await RisingEdge(dut.clk)
+    abort_cycle = env.cycle
+    dut._log.info("abort with A's entries %s held and one PRB open", sorted(zombies))
+
+    # Start the next job while A's entries wait for its record
+    env.push(live)
+    ch_live = job_beats(rng, live, CH_BEATS)
+    re_live = job_beats(rng, live, PRB_BEATS_RE)
+    start = len(env.tokens)
+    cocotb.start_soon(env.send(env.ch_src, ch_live))
+    cocotb.start_soon(env.send(env.re_src, re_live))
+    await wait_until(env, lambda: sum(record["seq"] == live.seq for record in env.records) == 2
+                     and not env.records_to_read and env.reader is None, "records of the next job read")
+    await ClockCycles(dut.clk, 3)
+    live_records = [record for record in env.records if record["seq"] == live.seq]
+    assert job_a.seq in env.ended, "A's entries were freed before the check"
+    assert oldest_now(env) == named(live_records[0]), \
+        f"chan_oldest {oldest_now(env)}, expected {named(live_records[0])}"
+    await release_now(env, live_records[0], True)
+    assert job_a.seq in env.ended, "A's entries were freed before the check"
+    assert oldest_now(env) == named(live_records[1]), \
+        f"chan_oldest {oldest_now(env)}, expected {named(live_records[1])}"
+    dut._log.info("next job's entries %s named in order while A's entries %s wait",
+                  [record["chan_entry"] for record in live_records], sorted(zombies))
+    await release_now(env, live_records[1], False)
+    assert oldest_now(env) is None, f"chan_oldest {oldest_now(env)} with no live entry"
+
+    await env.wait_idle(0, 0)
+    shown = [value for cycle, value in env.oldest_seen if cycle > abort_cycle and value is not None]
+    ghosts = [value for value in shown if value[0] == job_a.seq]
+    assert not ghosts, f"entries of the ended job shown after the abort: {ghosts}"
+    assert shown, "no live entry shown after the abort"
+    assert not env.ended, f"ended jobs never closed: {env.ended}"
+    check_ended_job(tokens_of(env, job_a.seq), job_a, True)
+    view = type("View", (), {})()
+    view.tokens = tokens_of(env, live.seq, start)
+    compare_tokens(view, apply_rules([live], re_live, PRB_BEATS_RE))
+    view.records = live_records
+    view.read_words = [item for item in env.read_words if item[0] == live.seq]
+    compare_records(view, apply_rules([live], ch_live, CH_BEATS))
+    dut._log.info("no entry of the ended job shown in %d changes of chan_oldest after the abort",
+                  len([1 for cycle, _ in env.oldest_seen if cycle > abort_cycle]))
 
 
 def tokens_of(env, seq, start=0):
