@@ -7,19 +7,23 @@ module tdm_ingest_buffers_checker
     input logic clk,
     input logic rst_n,
 
-    input logic                  chan_req,
-    input logic                  chan_gnt,
-    input logic                  chan_bank,
-    input logic                  ch_write_valid,
-    input logic                  ch_write_bank,
-    input logic                  ch_write_hold,
-    input logic                  allocate,
-    input logic [CHBUF_PRBS-1:0] allocated,
-    input logic [CHBUF_PRBS-1:0] zombie,
-    input logic [CH_ENTRY_W-1:0] pick_entry,
-    input logic                  free_valid,
-    input logic                  free_by_name,
-    input logic [CHBUF_PRBS-1:0] free_mask,
+    input logic                              chan_req,
+    input logic                              chan_gnt,
+    input logic                              chan_bank,
+    input logic                              ch_write_valid,
+    input logic                              ch_write_bank,
+    input logic                              ch_write_hold,
+    input logic                              allocate,
+    input logic             [CHBUF_PRBS-1:0] allocated,
+    input logic             [CHBUF_PRBS-1:0] zombie,
+    input logic             [CH_ENTRY_W-1:0] pick_entry,
+    input logic                              free_valid,
+    input logic                              free_by_name,
+    input logic             [CHBUF_PRBS-1:0] free_mask,
+    input logic                              abort,
+    input tdm_chan_oldest_t                  oldest,
+    input logic             [     SEQ_W-1:0] entry_seq     [CHBUF_PRBS],
+    input logic             [     PRB_W-1:0] entry_prb     [CHBUF_PRBS],
 
     input logic [          REBUF_COUNT_W-1:0] count,
     input logic                               write_take,
@@ -37,6 +41,15 @@ module tdm_ingest_buffers_checker
   localparam int unsigned READ_WAIT_MAX = CH_BEATS;
 
   logic [5:0] read_wait;
+
+  // Allocation order kept apart from the design
+  logic [31:0] taken;
+  logic [31:0] taken_at[CHBUF_PRBS];
+  logic [CHBUF_PRBS-1:0] live;
+  logic [CHBUF_PRBS-1:0] live_q;
+  logic [SEQ_W-1:0] seq_q[CHBUF_PRBS];
+  logic [PRB_W-1:0] prb_q[CHBUF_PRBS];
+  logic older_live;
 
   // Count the cycles a read request waits
   always_ff @(posedge clk) begin
@@ -74,6 +87,67 @@ module tdm_ingest_buffers_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     free_valid && free_by_name |-> $onehot(free_mask))
   else $error("release by name matched entries %b", free_mask);
+
+  // Stamp every allocation with its count
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken <= '0;
+    end else if (allocate) begin
+      taken <= taken + 32'd1;
+    end
+    if (allocate) begin
+      taken_at[pick_entry] <= taken;
+    end
+  end
+
+  // Register the live entries and their names, as chan_oldest shows them a cycle later
+  assign live = allocated & ~zombie;
+
+  always_ff @(posedge clk) begin
+    live_q <= live;
+    seq_q  <= entry_seq;
+    prb_q  <= entry_prb;
+  end
+
+  // Find a live entry taken before the one named
+  always_comb begin
+    older_live = 1'b0;
+    for (int unsigned entry = 0; entry < CHBUF_PRBS; entry++) begin
+      if (live_q[entry] && taken_at[entry] < taken_at[oldest.entry]) begin
+        older_live = 1'b1;
+      end
+    end
+  end
+
+  // Oldest live channel entry
+  a_oldest_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) !abort |=> oldest.valid == $past(|live))
+  else $error("chan_oldest valid is %0b with live entries %b a cycle before", oldest.valid, live_q);
+
+  a_oldest_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |=> !oldest.valid)
+  else $error("chan_oldest valid in the cycle after an abort");
+
+  a_oldest_live :
+  assert property (@(posedge clk) disable iff (!rst_n) oldest.valid |-> live_q[oldest.entry])
+  else $error("chan_oldest names entry %0d, which was not live", oldest.entry);
+
+  a_oldest_name :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    oldest.valid |-> oldest.seq == seq_q[oldest.entry] && oldest.prb == prb_q[oldest.entry])
+  else
+    $error(
+        "chan_oldest names seq %0d PRB %0d, entry %0d holds seq %0d PRB %0d",
+        oldest.seq,
+        oldest.prb,
+        oldest.entry,
+        seq_q[oldest.entry],
+        prb_q[oldest.entry]
+    );
+
+  a_oldest_first :
+  assert property (@(posedge clk) disable iff (!rst_n) oldest.valid |-> !older_live)
+  else $error("chan_oldest names entry %0d, and a live entry was taken before it", oldest.entry);
 
   // RE buffer fill level
   a_count_max :
@@ -122,6 +196,10 @@ bind tdm_ingest tdm_ingest_buffers_checker u_buffers_checker (
     .free_valid(chan_free_i.valid),
     .free_by_name(u_chbuf.free.by_name),
     .free_mask(u_chbuf.free_mask),
+    .abort(u_chbuf.abort),
+    .oldest(chan_oldest),
+    .entry_seq(u_chbuf.entry_seq),
+    .entry_prb(u_chbuf.entry_prb),
     .count(u_rebuf.count),
     .write_take(u_rebuf.write_take),
     .re_write_valid(u_rebuf.write_valid),
