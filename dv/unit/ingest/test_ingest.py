@@ -9,16 +9,19 @@ from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from ingest_rules import (
     CH_BEATS,
+    CHAN_ENTRY_FIELDS,
     JOB_FIELDS,
     PRB_BEATS_RE,
     PRB_INFO_FIELDS,
     RE_FIELDS,
     RE_PER_PRB,
+    ChannelEntries,
     Job,
     apply_rules,
     expected_records,
     expected_tokens,
     job_beats,
+    pack,
     prb_beats,
     unpack,
 )
@@ -28,6 +31,7 @@ EV_FRAMING_CH = 0
 EV_FRAMING_RE = 1
 EV_PARITY_RE = 3
 TIMEOUT_CYCLES = 200_000
+OLDEST_ERRORS_LOGGED = 10
 
 
 def beats_to_frames(beats):
@@ -65,9 +69,14 @@ class Env:
         self.read_gap_rate = 0.2
         self.free_delay = (0, 20)
         self.free_by_name = False
+        self.auto_free = True
         self.record_delay = 0
         self.seq_counter = 0
         self.cycle = 0
+        self.oldest_checks = 0
+        self.oldest_named = 0
+        self.oldest_errors = []
+        self.oldest_seen = []
         self.clear()
 
     def clear(self):
@@ -95,6 +104,10 @@ class Env:
         self.request_up = False
         self.free_queue = []
         self.transfers = {}
+        self.entries = ChannelEntries()
+        self.oldest_due = None
+        self.oldest_pending = None
+        self.aborted = False
 
     # Set up
     async def start(self):
@@ -135,9 +148,13 @@ class Env:
             await RisingEdge(dut.clk)
             self.cycle += 1
             self.apply_transfers()
+            snapshot = (self.entries.oldest(), len(self.entries.live_records))
             self.drive()
             await ReadOnly()
             self.sample()
+
+            # chan_oldest is registered, so it shows the entries of this cycle in the next one
+            self.oldest_due = snapshot + (self.aborted,) if int(dut.rst_n.value) else None
 
     def drive(self):
         dut = self.dut
@@ -148,9 +165,12 @@ class Env:
             _, seq = self.records_due.pop(0)
             self.closed.add(seq)
             self.ended.discard(seq)
+        self.aborted = self.abort_now
         if self.abort_now:
             self.ended |= {job.seq for job in self.started if job.seq not in self.closed}
             self.log.info("abort, ended jobs %s", sorted(self.ended))
+            self.entries.abort(job.seq for job in self.started)
+            self.oldest_pending = None
 
             # The front end returns no entry of an ended job, and tdm_qr stops reading one
             self.free_queue = [item for item in self.free_queue if item[2] not in self.ended]
@@ -218,7 +238,8 @@ class Env:
         if int(dut.chan_rvalid.value):
             self.transfers["rdata"] = (int(dut.chan_rdata.value), int(dut.chan_perr.value))
         if int(dut.free_valid.value) and int(dut.free_ready.value):
-            self.transfers["free"] = True
+            self.transfers["free"] = int(dut.free_data.value)
+        self.check_oldest()
         hits = int(dut.event_hit.value)
         info = int(dut.event_info.value) if hits else 0
         for bit in self.events:
@@ -233,10 +254,13 @@ class Env:
             job = self.queue.pop(0)
             self.started.append(job)
             self.closed.discard(job.seq)
+            self.entries.job_started(job.seq)
         if "prb" in transfers:
             record = unpack(PRB_INFO_FIELDS, transfers["prb"])
             record.update(unpack(JOB_FIELDS, record.pop("job")))
             self.records.append(record)
+            self.entries.record(record)
+            self.check_pending_oldest()
             if record["seq"] in self.ended:
                 pass
             elif record["erased"]:
@@ -259,6 +283,7 @@ class Env:
                 self.reader = None
         if "free" in transfers:
             self.free_queue.pop(0)
+            self.entries.release(transfers["free"])
         if "re" in transfers:
             token = unpack(RE_FIELDS, transfers["re"])
             token.update(unpack(JOB_FIELDS, token.pop("job")))
@@ -269,7 +294,58 @@ class Env:
             if len(self.tokens) % 1000 == 0:
                 self.log.info("%d RE tokens out", len(self.tokens))
 
+    def check_oldest(self):
+        """Compare chan_oldest with the entries of the cycle before."""
+        if self.oldest_due is None:
+            return
+        expected, known, aborted = self.oldest_due
+        fields = unpack(CHAN_ENTRY_FIELDS, int(self.dut.chan_oldest.value))
+        seen = (fields["seq"], fields["prb"], fields["entry"]) if fields["flag"] else None
+        if not self.oldest_seen or self.oldest_seen[-1][1] != seen:
+            self.oldest_seen.append((self.cycle, seen))
+        self.oldest_checks += 1
+
+        # Check the named entry, or an entry whose record has not left yet
+        if aborted:
+            self.oldest_mismatch(seen, None, "after an abort")
+        elif expected is not None:
+            self.oldest_named += 1
+            self.oldest_mismatch(seen, expected, "")
+        elif seen is not None:
+            if self.oldest_pending is not None and self.oldest_pending[0] == known:
+                self.oldest_mismatch(seen, self.oldest_pending[1], "before its record")
+            else:
+                self.oldest_pending = (known, seen)
+                self.check_pending_oldest()
+
+    def check_pending_oldest(self):
+        """An entry shown before its record must be the one that the next live record names."""
+        if self.oldest_pending is None:
+            return
+        index, seen = self.oldest_pending
+        if index < len(self.entries.live_records):
+            self.oldest_pending = None
+            self.oldest_mismatch(seen, self.entries.live_records[index], "ahead of its record")
+
+    def oldest_mismatch(self, seen, expected, where):
+        if seen == expected:
+            return
+        message = f"cycle {self.cycle}: chan_oldest {seen} {where}, expected {expected} (seq, prb, entry)"
+        if len(self.oldest_errors) < OLDEST_ERRORS_LOGGED:
+            self.log.error(message)
+        self.oldest_errors.append(message)
+
+    def assert_oldest(self):
+        """Fail on any chan_oldest mismatch so far."""
+        assert self.oldest_checks > 0, "chan_oldest never checked"
+        assert not self.oldest_errors, (f"{len(self.oldest_errors)} chan_oldest mismatches, first: "
+                                        f"{self.oldest_errors[0]}")
+        self.log.info("chan_oldest matched the model on %d cycles, %d of them naming a recorded entry",
+                      self.oldest_checks, self.oldest_named)
+
     def free_later(self, entry, seq, prb):
+        if not self.auto_free:
+            return
         low, high = self.free_delay
         if self.free_by_name:
             # Release by name, as tdm_chan_free_t packs it, with the entry field zero
@@ -286,6 +362,7 @@ class Env:
                     and self.ch_src.idle() and self.re_src.idle()):
                 await ClockCycles(self.dut.clk, 20)
                 if not int(self.dut.busy.value):
+                    self.assert_oldest()
                     return
         raise AssertionError(f"not idle after {limit} cycles: {len(self.tokens)}/{expected_tokens} tokens, "
                              f"{len(self.records)}/{expected_records} records, busy {int(self.dut.busy.value)}")
@@ -603,6 +680,170 @@ async def test_free_by_name(dut):
     compare_records(env, ch_result)
     compare_tokens(env, re_result)
     dut._log.info("%d PRB records, every channel entry released by name", len(env.records))
+
+
+async def wait_until(env, condition, what, limit=20000):
+    for _ in range(limit):
+        await RisingEdge(env.dut.clk)
+        if condition():
+            return
+    raise AssertionError(f"{what} not reached after {limit} cycles")
+
+
+def oldest_now(env):
+    """chan_oldest as last sampled, (seq, prb, entry) or None."""
+    return env.oldest_seen[-1][1] if env.oldest_seen else None
+
+
+def named(record):
+    return record["seq"], record["prb"], record["chan_entry"]
+
+
+async def release_now(env, record, by_name):
+    """Return one channel entry, by name or by index, and give chan_oldest time to follow."""
+    if by_name:
+        word = pack(CHAN_ENTRY_FIELDS, {"flag": 1, "seq": record["seq"], "prb": record["prb"]})
+    else:
+        word = pack(CHAN_ENTRY_FIELDS, {"entry": record["chan_entry"]})
+    env.free_queue.append((env.cycle, word, record["seq"]))
+    await wait_until(env, lambda: not env.free_queue, "release")
+    await ClockCycles(env.dut.clk, 3)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_oldest_release_order(dut):
+    """Channel entries released out of allocation order, by name and by index, with freed indices
+    taken again by a later job: chan_oldest follows the oldest entry that remains."""
+    env = await make_env(dut, 91)
+    env.auto_free = False
+    env.prb_ready_rate = 1.0
+    env.re_ready_rate = 1.0
+    rng = random.Random(92)
+    job_a = env.new_job(0x61, 40, 8)
+    job_b = env.new_job(0x62, 50, 2)
+    jobs = [job_a, job_b]
+    for job in jobs:
+        env.push(job)
+    ch_beats = [beat for job in jobs for beat in job_beats(rng, job, CH_BEATS)]
+    re_beats = [beat for job in jobs for beat in job_beats(rng, job, PRB_BEATS_RE)]
+    ch_result = apply_rules(jobs, ch_beats, CH_BEATS)
+    re_result = apply_rules(jobs, re_beats, PRB_BEATS_RE)
+    cocotb.start_soon(env.send(env.ch_src, ch_beats))
+    cocotb.start_soon(env.send(env.re_src, re_beats))
+
+    # Fill all eight entries with A
+    await wait_until(env, lambda: len(env.records) == 8 and not env.records_to_read and env.reader is None,
+                     "eight records of A read")
+    await ClockCycles(dut.clk, 3)
+    by_prb = {record["prb"]: record for record in env.records}
+    held = list(env.records)
+    dut._log.info("A holds entries %s", [record["chan_entry"] for record in held])
+    assert oldest_now(env) == named(held[0]), f"chan_oldest {oldest_now(env)}, expected {named(held[0])}"
+
+    async def release(prb, by_name):
+        record = by_prb[prb]
+        await release_now(env, record, by_name)
+        held.remove(record)
+        expected = named(held[0]) if held else None
+        dut._log.info("PRB %d released by %s, chan_oldest %s", prb, "name" if by_name else "index",
+                      oldest_now(env))
+        assert oldest_now(env) == expected, f"chan_oldest {oldest_now(env)}, expected {expected}"
+
+    # Release a younger entry, then the oldest, so that B takes both freed indices
+    await release(43, True)
+    await release(40, False)
+    await wait_until(env, lambda: len(env.records) == 10 and not env.records_to_read and env.reader is None,
+                     "records of B read")
+    await ClockCycles(dut.clk, 3)
+    for record in env.records[8:]:
+        by_prb[record["prb"]] = record
+        held.append(record)
+    dut._log.info("B took entries %s", [record["chan_entry"] for record in env.records[8:]])
+    assert {by_prb[50]["chan_entry"], by_prb[51]["chan_entry"]} == {by_prb[40]["chan_entry"],
+                                                                    by_prb[43]["chan_entry"]}, \
+        "B did not reuse the freed entries"
+
+    # Release oldest and younger entries in turn until B's lower indices are the oldest left
+    for prb, by_name in [(41, False), (44, True), (42, True), (45, False), (47, True), (46, False),
+                         (50, True), (51, False)]:
+        if prb == 46:
+            assert min(record["chan_entry"] for record in held) < by_prb[46]["chan_entry"], \
+                "no held entry has a lower index than the oldest"
+        await release(prb, by_name)
+
+    await env.wait_idle(len(re_result.prbs) * RE_PER_PRB, len(ch_result.prbs))
+    compare_records(env, ch_result)
+    compare_tokens(env, re_result)
+    dut._log.info("chan_oldest followed %d releases out of order", 10)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_oldest_abort_held(dut):
+    """An abort with entries held, one of them open: no entry of the ended job shows on chan_oldest
+    while it waits, and the entries of the next job are named in order."""
+    env = await make_env(dut, 93)
+    env.auto_free = False
+    env.prb_ready_rate = 1.0
+    env.record_delay = 600
+    rng = random.Random(94)
+    job_a = env.new_job(0x63, 10, 5)
+    live = env.new_job(0x64, 20, 2)
+    env.push(job_a)
+    cocotb.start_soon(env.send(env.ch_src, job_beats(rng, job_a, CH_BEATS)))
+    cocotb.start_soon(env.send(env.re_src, job_beats(rng, job_a, PRB_BEATS_RE)))
+
+    # Wait for four records, with the fifth PRB open
+    await wait_until(env, lambda: len(env.records) == 4, "four records of A")
+    await ClockCycles(dut.clk, 5)
+    first = env.records[0]
+    assert oldest_now(env) == named(first), f"chan_oldest {oldest_now(env)}, expected {named(first)}"
+    await release_now(env, first, True)
+    assert oldest_now(env) == named(env.records[1]), "chan_oldest did not move to A's second PRB"
+    zombies = {record["chan_entry"] for record in env.records[1:]}
+
+    env.abort_now = True
+    await RisingEdge(dut.clk)
+    abort_cycle = env.cycle
+    dut._log.info("abort with A's entries %s held and one PRB open", sorted(zombies))
+
+    # Start the next job while A's entries wait for its record
+    env.push(live)
+    ch_live = job_beats(rng, live, CH_BEATS)
+    re_live = job_beats(rng, live, PRB_BEATS_RE)
+    start = len(env.tokens)
+    cocotb.start_soon(env.send(env.ch_src, ch_live))
+    cocotb.start_soon(env.send(env.re_src, re_live))
+    await wait_until(env, lambda: sum(record["seq"] == live.seq for record in env.records) == 2
+                     and not env.records_to_read and env.reader is None, "records of the next job read")
+    await ClockCycles(dut.clk, 3)
+    live_records = [record for record in env.records if record["seq"] == live.seq]
+    assert job_a.seq in env.ended, "A's entries were freed before the check"
+    assert oldest_now(env) == named(live_records[0]), \
+        f"chan_oldest {oldest_now(env)}, expected {named(live_records[0])}"
+    await release_now(env, live_records[0], True)
+    assert job_a.seq in env.ended, "A's entries were freed before the check"
+    assert oldest_now(env) == named(live_records[1]), \
+        f"chan_oldest {oldest_now(env)}, expected {named(live_records[1])}"
+    dut._log.info("next job's entries %s named in order while A's entries %s wait",
+                  [record["chan_entry"] for record in live_records], sorted(zombies))
+    await release_now(env, live_records[1], False)
+    assert oldest_now(env) is None, f"chan_oldest {oldest_now(env)} with no live entry"
+
+    await env.wait_idle(0, 0)
+    shown = [value for cycle, value in env.oldest_seen if cycle > abort_cycle and value is not None]
+    ghosts = [value for value in shown if value[0] == job_a.seq]
+    assert not ghosts, f"entries of the ended job shown after the abort: {ghosts}"
+    assert shown, "no live entry shown after the abort"
+    assert not env.ended, f"ended jobs never closed: {env.ended}"
+    check_ended_job(tokens_of(env, job_a.seq), job_a, True)
+    view = type("View", (), {})()
+    view.tokens = tokens_of(env, live.seq, start)
+    compare_tokens(view, apply_rules([live], re_live, PRB_BEATS_RE))
+    view.records = live_records
+    view.read_words = [item for item in env.read_words if item[0] == live.seq]
+    compare_records(view, apply_rules([live], ch_live, CH_BEATS))
+    dut._log.info("no entry of the ended job shown in %d changes of chan_oldest after the abort",
+                  len([1 for cycle, _ in env.oldest_seen if cycle > abort_cycle]))
 
 
 def tokens_of(env, seq, start=0):
