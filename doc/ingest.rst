@@ -58,8 +58,9 @@ waiting for an ended job. The front end releases every entry by name, so a state
 with a wrong ``chan_entry`` can never free another PRB's entry.
 
 The unit keeps the order in which its entries were taken and gives the oldest live entry on
-``chan_oldest`` one cycle after any change, where live means held and not waiting for an ended
-job. The search loader checks the name of every state header against it and takes from it the
+``chan_oldest`` one cycle after any change of its entry table, where live means held and not
+waiting for an ended job. A release on ``chan_free_i`` therefore shows two cycles after its
+handshake. The loader compares the next header with it at least nine cycles after its own release. The search loader checks the name of every state header against it and takes from it the
 channel entry of a recompute.
 
 .. list-table::
@@ -206,3 +207,7 @@ rules in the interface document.
      - two aborts 1 to 40 cycles apart, an abort after a job's closing token has left but before its
        record is written, and an abort while a job's erased last PRB waits behind its data, each
        with exactly one ``last_of_job`` token per started job
+   * - ``ingest_oldest``
+     - channel entries released out of allocation order and an abort with entries held, with
+       ``chan_oldest`` compared in every cycle of every ingest test against the entries that the
+       PRB records name

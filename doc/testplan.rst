@@ -285,10 +285,37 @@ Top-level tests
      - RL-1
    * - ``top_header_mixed``
      - as the header tests, with one flip in one store and two in the other, on the PRB,
-       channel-entry, sequence-number and tag bits. The case with two flips of ``chan_entry``
-       in the copy fails, which stops the test, and it is listed in the known issues
-     - flips split between the RAM word and its copy
-     - R-1
+       channel-entry, sequence-number and tag bits. With two flips of ``chan_entry`` in the
+       copy, PRB 31 must leave recomputed and bit-exact with no PRB erased. Every other case
+       leaves it erased
+     - flips split between the RAM word and its copy, recompute from the oldest live channel
+       entry
+     - R-1, H-2
+   * - ``top_header_same_flips``
+     - as the header tests, with the same two flips in the RAM word and its copy on
+       ``job.seq``, on ``prb``, and on both (four flips), so that the header reads clean.
+       PRB 31 must leave erased exactly once with the erased PRB flag, one log entry must name
+       it and its tag, the block must be idle within 2,000 cycles of the parity event, and the
+       other PRBs must be bit-exact
+     - clean header naming another PRB, checked against the oldest live channel entry
+     - H-1
+   * - ``top_header_copy_job``
+     - as the header tests, with one RAM flip and two copy flips of one job field in the same
+       header word (``job.layers``, ``job.mods`` of layer 0, ``job.c``, ``job.tag``). PRB 31
+       must leave recomputed and bit-exact, flagged recomputed, with no PRB erased. One log
+       entry must name it and its true tag, and the block must be idle within 2,000 cycles of
+       the parity event
+     - repaired header whose copy holds wrong job fields, recompute taking its job from the RE
+     - H-3
+   * - ``top_header_traffic_behind``
+     - the three cases of ``top_header_same_flips`` and the channel-entry and layer-count
+       repaired cases, each on PRB 31 of a 4-PRB job, so that PRBs 32 and 33 follow at once.
+       PRB 31 must be erased or recomputed as in those tests, and PRBs 32 and 33 bit-exact
+       (they may carry the recomputed flag as replays). The idle time added against a clean
+       4-PRB job must stay within 2,000 cycles. The time from the event to idle is logged and
+       not held to the limit, because it includes the PRBs behind
+     - untrusted and repaired headers with the next PRBs in flight
+     - H-1, H-2, H-3
    * - ``top_parity_full_buffer``, ``top_parity_full_buffer_late``,
        ``top_parity_full_buffer_slow``
      - an 8-PRB 8x8 64QAM job at delta 0.99 and swap cap 255, with the output held until
@@ -451,6 +478,26 @@ where they changed, and the new tests the rest.
      - 2,060, missed
      - added to the idle time, both hits together
 
+The header tests at commit ``23dd77f``, after the names of the state headers were checked
+against the oldest live channel entry, gave the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - cycles (limit 2,000)
+     - measured as
+   * - untrusted header, including the same flips in the RAM word and its copy
+       (``top_header_*``)
+     - 1,029 to 1,032
+     - from the parity event to ``STATUS.IDLE``, 310 to 316 cycles less than a clean job
+   * - repaired header recomputed (``top_header_mixed``, ``top_header_copy_job``)
+     - 1,866
+     - from the parity event to ``STATUS.IDLE``, 521 to 527 cycles added to the idle time
+   * - the same with two PRBs of the job behind (``top_header_traffic_behind``)
+     - -495 (erased) and 609 (recomputed)
+     - added to the idle time
+
 The accuracy sweep runs on the model alone (see the model document), and the coverage
 document describes the Verilator runs of every test.
 
@@ -507,6 +554,11 @@ from an independent implementation.
      - two aborts a few cycles apart, an abort after a job's closing token, an unstarted
        erased range behind another job's data, and a job that reuses the sequence number
        of a job closed by a marker
+   * - ``ingest_oldest``
+     - channel entries released out of allocation order, by name and by index, with freed
+       indices taken again by a later job, and an abort with entries held and one PRB open.
+       Every ingest test also compares ``chan_oldest`` in every cycle with a model of the
+       channel entries that the PRB records name, and no entry of an ended job may be shown
    * - ``qr``
      - ``tdm_qr`` against the model's QR on every layer count with random grants and
        stalls, corner channels, the cycles per PRB, erased PRBs and channel parity, ended
@@ -558,7 +610,8 @@ from an independent implementation.
        before any load, the recompute mark of every ``tdm_llr`` load, a hit on the first
        header word, ended jobs, an all-erased PRB that arrives before its state, aborts,
        and full-scale inputs that drive ``y0`` and ``y_red`` into both saturation bounds in
-       both parts
+       both parts. Every recompute request must carry the job of the PRB's REs, its PRB and
+       its own channel entry
    * - ``search_fe_header``
      - the front end on the real state buffer, with each bit of each of the 5 header words
        flipped in the RAM, header words that fail in the RAM and in the copy, identity
@@ -569,8 +622,18 @@ from an independent implementation.
    * - ``search_fe_header_mixed``
      - the same front end with one flip in the RAM word and two in its copy, and two and
        one, on the PRB, channel-entry, sequence-number and tag bits. Each PRB must leave
-       erased or recomputed under the name of its REs. The case with two flips of
-       ``chan_entry`` in the copy fails, and is listed in the known issues
+       erased or recomputed under the name of its REs. With two flips of ``chan_entry`` in
+       the copy the header is repaired, and the request must carry the PRB's own channel
+       entry
+   * - ``search_fe_header_oldest``
+     - the same front end with ``chan_oldest`` driven from a model of the channel buffer's
+       order: the same two flips of ``job.seq``, of ``prb`` and of both in the RAM word and
+       its copy, and flips that turn ``job.seq`` into that of an ended job, each of which
+       must leave the PRB erased, logged and released under its own name without popping
+       it. Two flips of ``job.layers`` or ``job.mods`` in the copy of a repaired header, for
+       which the request must carry the job of the REs. As bench faults, ``chan_oldest``
+       naming the next PRB or low during a repaired or a clean header, for which no request
+       may be sent and the PRB must be erased
    * - ``search_pipe``, ``search_pipe_small``, ``search_pipe_small_macros``
      - the stages against the model's search at full size, at ``LEVELS`` 4 and ``M_MAX``
        2, and at that size on the RAM macro models: every layer count and modulation mix,
