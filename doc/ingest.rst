@@ -60,8 +60,9 @@ with a wrong ``chan_entry`` can never free another PRB's entry.
 The unit keeps the order in which its entries were taken and gives the oldest live entry on
 ``chan_oldest`` one cycle after any change of its entry table, where live means held and not
 waiting for an ended job. A release on ``chan_free_i`` therefore shows two cycles after its
-handshake. The loader compares the next header with it at least nine cycles after its own release. The search loader checks the name of every state header against it and takes from it the
-channel entry of a recompute.
+handshake. The search loader checks the name of every state header against it and takes from
+it the channel entry of a recompute. It compares the next header at least nine cycles after its
+own release, so the delay is never seen.
 
 .. list-table::
    :header-rows: 1
