@@ -449,10 +449,9 @@ R-1 to R-12 are its findings. Figures name the test that measured them.
      - partly fixed. A word whose copy fails is untrusted. A repaired header is named by its
        first RE and erased when that name differs from the copy, and its recompute is
        requested under that name. A recomputed header must name its context, and every
-       channel entry is released by name. Open, and listed in the known issues: the recompute
-       still reads the channel entry held in the header, so two flips of ``chan_entry`` in the
-       copy recompute from another channel
-     - ``search_fe_header_mixed`` (one case fails), ``top_header_mixed`` (fails),
+       channel entry is released by name. Two flips of ``chan_entry`` in the copy still
+       recomputed from another channel, which H-2 fixed
+     - ``search_fe_header_mixed``, ``top_header_mixed``,
        ``search_fe_header.test_header_renamed_after_recompute``, ``state_buf``
    * - R-2
      - no rule for a header that becomes untrusted on a later read, after the entry's context
@@ -522,3 +521,57 @@ R-1 to R-12 are its findings. Figures name the test that measured them.
      - ``INJECT`` bit 2 drives bit 0 of the buffer's own ``ctl.inject`` (preprocessing
        document)
      - ``top_parity_state``
+
+Review of the header names
+--------------------------
+
+R-1 left two patterns of three or more bit errors in one state header word that still gave a
+hang or wrong LLRs, and working on them showed two more. All four come from a header field that
+passes its check but is wrong. The name of every header is now checked against the oldest live
+channel entry of tdm_ingest, which no state error can change, and a recompute takes its channel
+entry from that entry and its job from the REs of the PRB (search document, section "Oldest live
+channel entry"). Rows H-1 to H-4 give each pattern.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - H-1
+     - the same two flips of ``job.seq`` or ``prb`` in a header word and in its copy pass as a
+       clean header that names another PRB. The PRB's REs waited for a context of their own
+       name until the job was aborted
+     - high
+     - a clean header that does not name the oldest live channel entry is untrusted, so the
+       PRB is named by its first RE, erased, logged and released under that name. The check is
+       made before any consumer is loaded
+     - ``search_fe_header_oldest``, ``top_header_same_flips``, ``top_header_traffic_behind``
+   * - H-2
+     - one flip of ``chan_entry`` in the RAM word and two in its copy. The copy repairs the
+       word, and the recompute read the channel of another PRB (the open part of R-1)
+     - high
+     - the request carries the oldest live channel entry, and a recompute is requested only
+       when that entry has the PRB's name. Otherwise the PRB is erased
+     - ``search_fe_header_mixed``, ``top_header_mixed``, ``top_header_traffic_behind``
+   * - H-3
+     - one flip of a job field in the RAM word and two in its copy (``layers``, ``mods``, ``c``,
+       ``tag``). The recompute ran with the copy's job and gave wrong LLRs flagged only as
+       recomputed
+     - high
+     - the request of a repaired header takes the whole job of the RE that named its context.
+       The request is registered when the entry is invalidated, so it holds while it waits
+     - ``search_fe_header_oldest``, ``top_header_copy_job``
+   * - H-4
+     - flips that turn ``job.seq`` into that of an ended job, in a clean or a repaired header.
+       The loader popped the entry of a live PRB, whose REs then met the next entry, and every
+       later PRB of the job was named one entry late
+     - medium
+     - the rules for an entry of an ended job act only when the header names the oldest live
+       channel entry, which never belongs to an ended job in the block. Such a header is
+       untrusted instead
+     - ``search_fe_header_oldest``
+

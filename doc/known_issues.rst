@@ -14,11 +14,6 @@ followed by a colon and the reason, as a bullet at the start of a line::
 
     * ``qr_basic.test_rank_deficient``: the pivot floor is not applied yet
 
-* ``search_fe_header_mixed.test_header_mixed_chan_copy``: a recompute still reads the channel buffer
-  by the entry number of the repaired state header, so one flip in the RAM word with two flips of
-  ``chan_entry`` in its copy recomputes the PRB from another channel entry
-* ``top_header_mixed``: the same split flips at the top level give the PRB LLRs that differ from
-  the model, flagged only as recomputed
 * ``top_parity_two_entries``: two repairable state parity hits on consecutive entries, with the
   state buffer full at the throughput point, add 2,060 cycles to the time to idle, counted
   together, against the specification's 2,000, because the two recomputes run one after the other
@@ -34,35 +29,25 @@ There are no tests that fail on Verilator alone.
 Data corruption and hangs
 -------------------------
 
-These hold release 1.0 back. Each needs three or more bit errors in one state header word.
-
-* Wrong channel in a recompute: when a state header word fails parity in the RAM and its flop
-  copy passes with two flips in ``chan_entry``, the recompute reads the channel of another
-  entry, and the PRB leaves with wrong LLRs, flagged only as recomputed. Its job and PRB are
-  taken from its first RE and its channel entry is released by name, so no other PRB is
-  affected. The remedy is a recompute that reads the channel buffer by job and PRB, which
-  needs the name carried from tdm_qr to the channel buffer read.
-* Hang under identical flips: an even number of flips that is the same in a header word and in
-  its copy passes parity in both. On ``job.seq`` or ``prb`` it names another PRB, and the REs of
-  the PRB wait until software aborts the job, because the name of a clean header is not compared
-  with the PRB's first RE. By the time that RE reaches the front end, the later consumers have
-  already been loaded under the header's name.
+There is no known data corruption or hang. The last two, both from three or more bit errors in
+one state header word, were fixed by checking the name of every state header against the oldest
+live channel entry of tdm_ingest and by taking the channel entry and job of a recompute from
+sources that no state error can change (design review, rows H-1 to H-4).
 
 Missed targets and missing features
 -----------------------------------
 
-* Clock: static timing before layout misses 600 MHz at the ASAP7 slow corner in three
-  ``make synth`` runs of the whole design. At commit ``f0ed718``, which holds the new LLR gain
-  products, the QR column update and the lane modules, the worst setup slack is -496.9 ps, in
-  the reciprocal mantissa of the search centre products (``u_centre.rcp`` to ``centre_high``), and
-  the layout estimate of synthesis meets the clock with 12.4 ps to spare. The earlier runs gave
-  -307.9 ps and -280.4 ps. The gain products of tdm_llr are no longer among the failing paths.
-  The groups of the latest run were not analysed for fan-out, and the implementation document
-  gives the per-unit figures. Later changes were not synthesized in the whole design: the kept
-  projection copies of the QR column, the three-pass redo write, the state header rules, the
-  regularization module of the LLR lane and the job-table checks. Synthesis of
-  ``tdm_qr_column`` alone, with the projection copies kept, misses by 90 ps inside the dot
-  products of a row, while the row laid out alone meets the clock.
+* Clock: static timing before layout misses 600 MHz at the ASAP7 slow corner in every
+  ``make synth`` run of the whole design. At commit ``c44942f``, which holds every RTL change of
+  the release work, the worst setup slack is -294.5 ps, in the reciprocal mantissa of the search
+  centre products (``u_centre.rcp`` to ``centre_low``), and the layout estimate of synthesis meets
+  the clock with 26.2 ps to spare. The run at ``f0ed718`` gave -496.9 ps and 12.4 ps. Six of the
+  eight units miss by static timing: tdm_search -294.5 ps, tdm_qr -276.4 ps, tdm_lll -199.3 ps,
+  tdm_llr -166.2 ps, tdm_ctl -56.5 ps and tdm_ingest -18.7 ps. tdm_ctl and tdm_ingest miss on
+  paths whose RTL did not change, through nets of 22 to 86 loads. With every cell of 12 or more
+  loads taken as 60 ps, the worst paths of tdm_search (-9.6 ps) and tdm_llr (-29.1 ps) still
+  miss, so they do not fail by fan-out alone. The implementation document gives the per-unit
+  figures. Later changes of the search loader are not in that run.
 * Layout: every part that holds a multiplier is laid out, by one lane or row, or at 2 of 8
   lanes. The lanes are timed alone against the port budgets of the constraints, so the signals
   that drive several lanes (the QR projection, the LLL coefficients, the received vector of the
@@ -71,9 +56,11 @@ Missed targets and missing features
   control of ``tdm_search_rotate``, ``tdm_llr_metric``, the sort network of ``tdm_llr_soft`` and
   ``tdm_llr_bank`` hold no multiplier and are not laid out. ``search_rotate_lane`` has 37,339
   cells after synthesis and 43,033 after layout, where buffers and hold cells are added.
-* Layout figures of ``tdm_ingest`` and ``tdm_state_buf`` predate the state header rules, and the
-  instances were laid out at several commits, which the layout document names. ``make pnr`` has
-  not run over every instance at one commit.
+* ``tdm_ingest`` was laid out again at ``c44942f`` (``make pnr-ingest``) and met every goal, with
+  52.5 ps of setup slack at the slow corner and 33.7 ps of hold slack at the fast corner, and the
+  routed netlist proved equal. Its worst setup path runs from the input ``job_data`` through 29
+  hold buffers (853 ps). The other instances were laid out at several commits, which the layout
+  document names, and ``make pnr`` has not run over every instance at one commit.
 * Gate level: ``make gate-top`` has not completed. The simulator builds the whole-design netlist
   with the access that cocotb needs, and the build grew past the memory of the machine before
   the first cycle in three attempts, so the LLRs of the whole-design netlist have not been
@@ -98,7 +85,22 @@ Weaknesses found by review or probes
 ------------------------------------
 
 * Parity is kept per word, so a state data word with an even number of flips is read as good.
-  The header rules above cover the header words only.
+  The same holds for the same even flips in a header word and its copy, outside ``job.seq`` and
+  ``prb``, whose name is checked against the oldest live channel entry.
+* The header rules rely on the oldest live channel entry naming the PRB of the entry at the head
+  of the state buffer. The ingest checker asserts the order of the channel entries, and no
+  assertion ties it to the state buffer, so a break of that order would show in the tests only as
+  a PRB erased without cause.
+* A repaired header that is recomputed takes 1,866 cycles from the parity event to idle in
+  ``top_header_copy_job`` (4 layers, 2 PRBs), because the recompute waits for the REs of the PRB
+  before it to leave the front end. The recovery measure of a parity hit, the cycles added to the
+  idle time, is 521 to 609. The tests also hold the time from the event to 2,000 cycles, and a
+  PRB with many LLL swaps could pass that bound while the added time stays within it.
+* Of the ingest tests, only ``ingest_abort.test_abort_seq_reused`` and
+  ``ingest_oldest.test_oldest_abort_held`` hold channel entries at an abort, so only these would
+  show an entry of an ended job given as live. The front-end benches keep an ended job's channel
+  entry live until its state entry is popped, which the real buffer never does, because the
+  loader's rules for ended jobs act only in those unit tests.
 * A capped recompute at its bound of 997 engine cycles would add about 1,950 cycles in the
   ``recompute_full`` bench with the state buffer full, close to the limit. No drawn channel
   comes near it (852 cycles at most in 3,000 draws).
