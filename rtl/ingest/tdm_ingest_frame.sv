@@ -143,16 +143,18 @@ module tdm_ingest_frame
           end else if (hunt) begin
             beat_ready = 1'b1;
           end else if (later_match) begin
-            // Complete the jobs ahead of the tagged one with every PRB erased
+            // Start the job ahead of the tagged one at once and erase all of it, keeping the beat.
+            // Its erased records hold channel entries, which only its REs can free once it has
+            // started, so a long job would otherwise wait for entries forever.
             fault = 1'b1;
-            cmd_valid = 1'b1;
-            cmd_kind = CMD_FILL;
-            cmd_job = head_job;
-            cmd_prb = head_job.first_prb;
-            cmd_prb_end = head_last;
-            cmd_first = 1'b1;
-            cmd_last = 1'b1;
-            head_pop = cmd_ready;
+            head_pop = 1'b1;
+            job_next = head_job;
+            job_active_next = 1'b1;
+            last_prb_next = head_last;
+            next_prb_next = head_job.first_prb;
+            first_pending_next = 1'b0;
+            hunt_next = 1'b0;
+            state_next = ST_WAIT_PRB;
           end else begin
             // A tag this stream may not start
             fault = 1'b1;
