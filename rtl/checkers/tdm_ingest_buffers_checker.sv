@@ -24,6 +24,9 @@ module tdm_ingest_buffers_checker
     input tdm_chan_oldest_t                  oldest,
     input logic             [     SEQ_W-1:0] entry_seq     [CHBUF_PRBS],
     input logic             [     PRB_W-1:0] entry_prb     [CHBUF_PRBS],
+    input logic                              record_take,
+    input logic             [CH_ENTRY_W-1:0] record_entry,
+    input logic                              record_erased_flag,
 
     input logic [          REBUF_COUNT_W-1:0] count,
     input logic                               write_take,
@@ -50,6 +53,10 @@ module tdm_ingest_buffers_checker
   logic [SEQ_W-1:0] seq_q[CHBUF_PRBS];
   logic [PRB_W-1:0] prb_q[CHBUF_PRBS];
   logic older_live;
+  logic [CHBUF_PRBS-1:0] recorded;
+  logic [CHBUF_PRBS-1:0] recorded_q;
+  logic [CHBUF_PRBS-1:0] record_erased;
+  logic [CHBUF_PRBS-1:0] record_erased_q;
 
   // Count the cycles a read request waits
   always_ff @(posedge clk) begin
@@ -118,6 +125,31 @@ module tdm_ingest_buffers_checker
       end
     end
   end
+
+  // Keep the erased flag of the record that names each entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recorded <= '0;
+    end else begin
+      if (allocate) begin
+        recorded[pick_entry] <= 1'b0;
+      end
+      if (record_take) begin
+        recorded[record_entry] <= 1'b1;
+      end
+    end
+    if (record_take) begin
+      record_erased[record_entry] <= record_erased_flag;
+    end
+    recorded_q <= recorded;
+    record_erased_q <= record_erased;
+  end
+
+  a_oldest_erased :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    oldest.valid && recorded_q[oldest.entry] |-> oldest.erased == record_erased_q[oldest.entry])
+  else $error("chan_oldest gives erased %0b for entry %0d, whose record gave %0b", oldest.erased,
+              oldest.entry, record_erased_q[oldest.entry]);
 
   // Oldest live channel entry
   a_oldest_valid :
@@ -200,6 +232,9 @@ bind tdm_ingest tdm_ingest_buffers_checker u_buffers_checker (
     .oldest(chan_oldest),
     .entry_seq(u_chbuf.entry_seq),
     .entry_prb(u_chbuf.entry_prb),
+    .record_take(prb_o.valid && prb_o.ready),
+    .record_entry(prb_o.data.chan_entry),
+    .record_erased_flag(prb_o.data.flags.erased),
     .count(u_rebuf.count),
     .write_take(u_rebuf.write_take),
     .re_write_valid(u_rebuf.write_valid),

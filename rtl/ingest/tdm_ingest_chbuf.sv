@@ -41,6 +41,7 @@ module tdm_ingest_chbuf
   logic [CHBUF_PRBS-1:0] zombie;
   logic [SEQ_W-1:0] entry_seq[CHBUF_PRBS];
   logic [PRB_W-1:0] entry_prb[CHBUF_PRBS];
+  logic [CHBUF_PRBS-1:0] entry_erased;
   tdm_chan_free_t free;
   logic [CHBUF_PRBS-1:0] free_mask;
   logic [CH_ENTRY_W-1:0] open_entry;
@@ -223,6 +224,10 @@ module tdm_ingest_chbuf
     if (allocate) begin
       entry_seq[pick_entry] <= cmd_job.seq;
       entry_prb[pick_entry] <= record.prb;
+      entry_erased[pick_entry] <= record.flags.erased;
+    end
+    if (cmd_valid && cmd_kind == CMD_BREAK && cmd_ready) begin
+      entry_erased[open_entry] <= 1'b1;
     end
   end
 
@@ -265,6 +270,7 @@ module tdm_ingest_chbuf
           oldest.seq <= entry_seq[entry];
           oldest.prb <= entry_prb[entry];
           oldest.entry <= CH_ENTRY_W'(entry);
+          oldest.erased <= entry_erased[entry];
         end
       end
     end

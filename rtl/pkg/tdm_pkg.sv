@@ -226,6 +226,7 @@ package tdm_pkg;
   // Oldest live channel entry, ingest to search
   typedef struct packed {
     logic valid;
+    logic erased;
     logic [SEQ_W-1:0] seq;
     logic [PRB_W-1:0] prb;
     logic [CH_ENTRY_W-1:0] entry;

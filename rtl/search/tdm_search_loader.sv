@@ -426,7 +426,10 @@ module tdm_search_loader
             allocated <= 1'b1;
             bank <= next_bank;
             next_bank <= !next_bank;
-            erase_mode <= erase_mode || (header.info.flags.erased && !repairing);
+            // Erase a PRB whose channel was erased even when its clean header says otherwise,
+            // because the same flips in the RAM word and its copy can clear the flag
+            erase_mode <= erase_mode
+                       || ((header.info.flags.erased || chan_oldest.erased) && !repairing);
             consumer <= CONSUMER_W'(FE);
             segment <= '0;
             word <= '0;
@@ -579,8 +582,9 @@ module tdm_search_loader
   end
 
   // Recompute request for the PRB that failed its parity check, named by its context once it
-  // has one. The channel entry is the oldest live one, and the job of a repaired header comes
-  // from the RE that named it, because the copy may hold an even number of flips in any field.
+  // has one. The channel entry is the oldest live one. The job of a repaired header comes from
+  // the RE that named it and its flags from the channel entry, because the copy may hold an even
+  // number of flips in any field.
   always_comb begin
     request = header.info;
     request.recompute = 1'b1;
@@ -588,6 +592,8 @@ module tdm_search_loader
     if (allocated && job_named) begin
       request.job = named_job;
       request.prb = entry_prb;
+      request.flags = '0;
+      request.flags.erased = chan_oldest.erased;
     end else if (allocated) begin
       request.job.seq = entry_seq;
       request.job.tag = entry_tag;

@@ -44,6 +44,14 @@ CHAN_ENTRY_FIELDS = [
     ("entry", 3),
 ]
 
+CHAN_OLDEST_FIELDS = [
+    ("flag", 1),
+    ("erased", 1),
+    ("seq", 4),
+    ("prb", 9),
+    ("entry", 3),
+]
+
 RE_FIELDS = [
     ("job", JOB_W),
     ("prb", 9),

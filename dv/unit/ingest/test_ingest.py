@@ -10,6 +10,7 @@ from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 from ingest_rules import (
     CH_BEATS,
     CHAN_ENTRY_FIELDS,
+    CHAN_OLDEST_FIELDS,
     JOB_FIELDS,
     PRB_BEATS_RE,
     PRB_INFO_FIELDS,
@@ -299,7 +300,7 @@ class Env:
         if self.oldest_due is None:
             return
         expected, known, aborted = self.oldest_due
-        fields = unpack(CHAN_ENTRY_FIELDS, int(self.dut.chan_oldest.value))
+        fields = unpack(CHAN_OLDEST_FIELDS, int(self.dut.chan_oldest.value))
         seen = (fields["seq"], fields["prb"], fields["entry"]) if fields["flag"] else None
         if not self.oldest_seen or self.oldest_seen[-1][1] != seen:
             self.oldest_seen.append((self.cycle, seen))

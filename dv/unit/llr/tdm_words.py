@@ -25,7 +25,7 @@ PRB_INFO = [
     ("job", JOB), ("prb", 9), ("chan_entry", 3), ("first_of_job", 1), ("last_of_job", 1),
     ("recompute", 1), ("flags", PRB_FLAGS),
 ]
-CHAN_OLDEST = [("valid", 1), ("seq", 4), ("prb", 9), ("entry", 3)]
+CHAN_OLDEST = [("valid", 1), ("erased", 1), ("seq", 4), ("prb", 9), ("entry", 3)]
 STATE_HDR = [("info", PRB_INFO), ("perm", 3, 8), ("gain_shift", 6), ("gain_mant", 23)]
 TOKEN = [
     ("job", JOB), ("prb", 9), ("re_idx", 8), ("flags", RE_FLAGS), ("prb_flags", PRB_FLAGS),
