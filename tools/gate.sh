@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Gate-level runs of a netlist on Poppy: one cocotb test and a reset from unknown values
+# Gate-level runs of a netlist on Poppy: one cocotb test, a plain testbench and a reset from unknown values
 set -euo pipefail
 
 top=""
@@ -8,6 +8,11 @@ out=""
 module=""
 pythonpath=""
 reset_tb=""
+tb=""
+plusargs=()
+rtl=0
+memory_limit=12000
+report_seconds=60
 seed=1
 filter=""
 threads=1
@@ -19,6 +24,11 @@ while [[ $# -gt 0 ]]; do
     --module) module="$2"; shift 2 ;;
     --pythonpath) pythonpath="$2"; shift 2 ;;
     --reset-tb) reset_tb="$2"; shift 2 ;;
+    --tb) tb="$2"; shift 2 ;;
+    --plusarg) plusargs+=("$2"); shift 2 ;;
+    --rtl) rtl=1; shift ;;
+    --memory-limit) memory_limit="$2"; shift 2 ;;
+    --report-seconds) report_seconds="$2"; shift 2 ;;
     --seed) seed="$2"; shift 2 ;;
     --filter) filter="$2"; shift 2 ;;
     --threads) threads="$2"; shift 2 ;;
@@ -26,12 +36,20 @@ while [[ $# -gt 0 ]]; do
     *) echo "gate.sh: unknown option $1" >&2; exit 2 ;;
   esac
 done
-[[ -n "$top" && -n "$netlist" && -n "$out" ]] \
-  || { echo "gate.sh: --top, --netlist and --out are required" >&2; exit 2; }
-[[ -n "$module" || -n "$reset_tb" ]] || { echo "gate.sh: --module or --reset-tb is required" >&2; exit 2; }
-[[ -f "$netlist" ]] || { echo "gate: no netlist $netlist, run its synthesis or layout first" >&2; exit 1; }
+[[ -n "$top" && -n "$out" && ( -n "$netlist" || $rtl -eq 1 ) ]] \
+  || { echo "gate.sh: --top, --out and --netlist or --rtl are required" >&2; exit 2; }
+[[ -n "$module" || -n "$reset_tb" || -n "$tb" ]] \
+  || { echo "gate.sh: --module, --tb or --reset-tb is required" >&2; exit 2; }
+[[ $rtl -eq 0 || ( -z "$module" && -z "$reset_tb" ) ]] \
+  || { echo "gate.sh: --rtl runs only a plain testbench" >&2; exit 2; }
 cells="$FLOW_HOME/platforms/asap7/verilog/stdcell"
 cell_models=("$cells"/empty.v "$cells"/asap7sc7p5t_*_RVT_*.v)
+if [[ $rtl -eq 1 ]]; then
+  design=()
+else
+  [[ -f "$netlist" ]] || { echo "gate: no netlist $netlist, run its synthesis or layout first" >&2; exit 1; }
+  design=(-nospecify "${cell_models[@]}" "$netlist")
+fi
 
 rm -rf "$out"
 mkdir -p "$out"
@@ -45,8 +63,8 @@ if [[ -n "$module" ]]; then
     TDM_BUILD_DIR="$out" PYTHONPATH="$pythonpath${PYTHONPATH:+:$PYTHONPATH}")
   [[ -n "$filter" ]] && test_env+=(COCOTB_TEST_FILTER="$filter")
   start=$SECONDS
-  env "${test_env[@]}" tools/sim.sh --top "$top" --cocotb --seed "$seed" --threads "$threads" -- -nospecify "$@" \
-    "${cell_models[@]}" "$netlist" >"$out/test.log" 2>&1 || status=1
+  env "${test_env[@]}" tools/sim.sh --top "$top" --cocotb --seed "$seed" --threads "$threads" -- "$@" \
+    "${design[@]}" >"$out/test.log" 2>&1 || status=1
   echo "gate: $top test ran for $((SECONDS - start)) s"
   if [[ ! -f "$results" ]]; then
     tail -n 20 "$out/test.log"
@@ -60,12 +78,55 @@ if [[ -n "$module" ]]; then
   fi
 fi
 
+# Plain testbench, judged by its exit status and its one result line. The simulator runs in a session
+# of its own, so that its memory can be summed and the run stopped past the limit.
+if [[ -n "$tb" ]]; then
+  tb_top="$(basename "$tb" .sv)"
+  log="$out/tb.log"
+  echo "gate: $top testbench $tb_top on the $([[ $rtl -eq 1 ]] && echo RTL || echo netlist), memory limit $memory_limit MB"
+  start=$SECONDS
+  setsid poppy sim --top "$tb_top" --timescale 1ns/1ps --seed "$seed" --threads "$threads" \
+    --build-threads "$threads" "$@" "${design[@]}" "$tb" "${plusargs[@]}" >"$log" 2>&1 &
+  pid=$!
+  peak=0
+  over=0
+  last_report=$SECONDS
+  while kill -0 "$pid" 2>/dev/null; do
+    sleep 2
+    rss=$( (ps -o rss= --sid "$pid" 2>/dev/null || true) | awk '{ total += $1 } END { print int(total / 1024) }')
+    [[ $rss -gt $peak ]] && peak=$rss
+    if [[ $rss -gt $memory_limit ]]; then
+      echo "gate: $top testbench at $rss MB after $((SECONDS - start)) s, past the limit, stopped"
+      kill -- -"$pid" 2>/dev/null || true
+      over=1
+      break
+    fi
+    if [[ $((SECONDS - last_report)) -ge $report_seconds ]]; then
+      last_report=$SECONDS
+      progress=$( (grep -E '^gate top: cycle ' "$log" || true) | tail -n 1)
+      echo "gate: $((SECONDS - start)) s, $rss MB now, $peak MB peak${progress:+, $progress}"
+    fi
+  done
+  code=0
+  wait "$pid" || code=$?
+  seconds=$((SECONDS - start))
+  cycles=$( (grep -oE '^gate top: cycle [0-9]+' "$log" || true) | tail -n 1 | grep -oE '[0-9]+$' || true)
+  echo "gate: $top testbench ran for $seconds s, peak $peak MB, exit status $code${cycles:+, last report at cycle $cycles}"
+  result=$( (grep -E '^gate top: (PASS|FAIL)' "$log" || true) | head -n 1)
+  echo "${result:-gate: $top testbench ended without its result line}"
+  if [[ $over -eq 1 || $code -ne 0 || "$result" != "gate top: PASS"* ]]; then
+    grep -E -A 2 'Error|error' "$log" | head -n 20 || true
+    echo "gate: $top testbench failed"
+    status=1
+  fi
+fi
+
 # Reset from unknown register values, in four states
 if [[ -n "$reset_tb" ]]; then
   echo "gate: $top reset from unknown values"
   reset_top="$(basename "$reset_tb" .sv)"
   if poppy sim --top "$reset_top" --timescale 1ns/1ps --seed "$seed" --threads "$threads" \
-       --build-threads "$threads" -nospecify "$@" "${cell_models[@]}" "$netlist" "$reset_tb" >"$out/reset.log" 2>&1; then
+       --build-threads "$threads" "$@" "${design[@]}" "$reset_tb" >"$out/reset.log" 2>&1; then
     grep '^gate reset' "$out/reset.log" || true
     if ! grep -q '^gate reset: .* checked for' "$out/reset.log"; then
       echo "gate: $top reset check ended without its summary"
