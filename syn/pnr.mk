@@ -208,3 +208,25 @@ gate-top:
 gate-top-reset:
 	@$(gate_top_command) --out $(GATE_BUILD)/top_reset --reset-tb dv/top/tdm_top_gate_reset_tb.sv \
 	  -- rtl/pkg/tdm_pkg.sv $(MACRO_MODELS)
+
+# The short case as a plain testbench, which needs no cocotb access. The model writes the register
+# steps, stream beats and expected LLR beats of the case to files that the testbench reads.
+GATE_TOP_CASE ?= short
+GATE_TOP_CASE_DIR := $(GATE_BUILD)/top_sv/$(GATE_TOP_CASE)
+GATE_TOP_MEMORY_MB ?= 12000
+GATE_TOP_REPORT_SECONDS ?= 60
+gate_top_sv_command = $(PNR_GATE) --top tdm_top --threads $(GATE_TOP_THREADS) --tb dv/top/tdm_top_gate_tb.sv \
+  --plusarg +case_dir=$(GATE_TOP_CASE_DIR) --memory-limit $(GATE_TOP_MEMORY_MB) \
+  --report-seconds $(GATE_TOP_REPORT_SECONDS)
+
+.PHONY: gate-top-case gate-top-sv gate-top-sv-rtl
+
+gate-top-case:
+	@python3 dv/top/write_gate_case.py --case $(GATE_TOP_CASE) --out $(GATE_TOP_CASE_DIR)
+
+gate-top-sv: gate-top-case
+	@nice $(gate_top_sv_command) --netlist $(GATE_TOP_NETLIST) --out $(GATE_BUILD)/top_sv/netlist \
+	  -- rtl/pkg/tdm_pkg.sv $(MACRO_MODELS)
+
+gate-top-sv-rtl: gate-top-case
+	@nice $(gate_top_sv_command) --rtl --out $(GATE_BUILD)/top_sv/rtl -- -f rtl/tdm_sim.f
