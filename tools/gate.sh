@@ -90,9 +90,16 @@ if [[ -n "$tb" ]]; then
   pid=$!
   peak=0
   over=0
+  built=""
   last_report=$SECONDS
   while kill -0 "$pid" 2>/dev/null; do
     sleep 2
+
+    # The first line of the testbench marks the end of the build
+    if [[ -z "$built" && -s "$log" ]]; then
+      built=$((SECONDS - start))
+      echo "gate: $top testbench built and started after $built s"
+    fi
     rss=$( (ps -o rss= --sid "$pid" 2>/dev/null || true) | awk '{ total += $1 } END { print int(total / 1024) }')
     [[ $rss -gt $peak ]] && peak=$rss
     if [[ $rss -gt $memory_limit ]]; then
@@ -110,9 +117,15 @@ if [[ -n "$tb" ]]; then
   code=0
   wait "$pid" || code=$?
   seconds=$((SECONDS - start))
-  cycles=$( (grep -oE '^gate top: cycle [0-9]+' "$log" || true) | tail -n 1 | grep -oE '[0-9]+$' || true)
-  echo "gate: $top testbench ran for $seconds s, peak $peak MB, exit status $code${cycles:+, last report at cycle $cycles}"
   result=$( (grep -E '^gate top: (PASS|FAIL)' "$log" || true) | head -n 1)
+  cycles=$(echo "$result" | grep -oE '(after|at cycle) [0-9]+ ' | grep -oE '[0-9]+' || true)
+  [[ -n "$cycles" ]] || cycles=$( (grep -oE '^gate top: cycle [0-9]+' "$log" || true) | tail -n 1 | grep -oE '[0-9]+$' || true)
+  speed=""
+  if [[ -n "$cycles" && -n "$built" && $seconds -gt $built ]]; then
+    speed=$(awk -v c="$cycles" -v s="$((seconds - built))" 'BEGIN { printf "%.1f", c / s }')
+  fi
+  summary="gate: $top testbench ran for $seconds s (${built:-?} s to build), peak $peak MB, exit status $code"
+  echo "$summary${cycles:+, $cycles cycles}${speed:+ at $speed cycles a second}"
   echo "${result:-gate: $top testbench ended without its result line}"
   if [[ $over -eq 1 || $code -ne 0 || "$result" != "gate top: PASS"* ]]; then
     grep -E -A 2 'Error|error' "$log" | head -n 20 || true
