@@ -100,7 +100,12 @@ if [[ -n "$tb" ]]; then
       built=$((SECONDS - start))
       echo "gate: $top testbench built and started after $built s"
     fi
-    rss=$( (ps -o rss= --sid "$pid" 2>/dev/null || true) | awk '{ total += $1 } END { print int(total / 1024) }')
+    # Poppy forks copies of itself that share most pages, so count each page once by its share (Pss)
+    rss=0
+    for process in $(ps -o pid= --sid "$pid" 2>/dev/null || true); do
+      share=$(awk '/^Pss:/ { print int($2 / 1024) }' "/proc/$process/smaps_rollup" 2>/dev/null || true)
+      rss=$((rss + ${share:-0}))
+    done
     [[ $rss -gt $peak ]] && peak=$rss
     if [[ $rss -gt $memory_limit ]]; then
       echo "gate: $top testbench at $rss MB after $((SECONDS - start)) s, past the limit, stopped"
