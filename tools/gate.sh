@@ -123,7 +123,7 @@ if [[ -n "$tb" ]]; then
   wait "$pid" || code=$?
   seconds=$((SECONDS - start))
   result=$( (grep -E '^gate top: (PASS|FAIL)' "$log" || true) | head -n 1)
-  cycles=$(echo "$result" | grep -oE '(after|at cycle) [0-9]+ ' | grep -oE '[0-9]+' || true)
+  cycles=$(echo "$result" | grep -oE '(after|at cycle) [0-9]+' | grep -oE '[0-9]+' || true)
   [[ -n "$cycles" ]] || cycles=$( (grep -oE '^gate top: cycle [0-9]+' "$log" || true) | tail -n 1 | grep -oE '[0-9]+$' || true)
   speed=""
   if [[ -n "$cycles" && -n "$built" && $seconds -gt $built ]]; then
