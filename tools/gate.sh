@@ -42,13 +42,12 @@ done
   || { echo "gate.sh: --module, --tb or --reset-tb is required" >&2; exit 2; }
 [[ $rtl -eq 0 || ( -z "$module" && -z "$reset_tb" ) ]] \
   || { echo "gate.sh: --rtl runs only a plain testbench" >&2; exit 2; }
-cells="$FLOW_HOME/platforms/asap7/verilog/stdcell"
-cell_models=("$cells"/empty.v "$cells"/asap7sc7p5t_*_RVT_*.v)
 if [[ $rtl -eq 1 ]]; then
   design=()
 else
   [[ -f "$netlist" ]] || { echo "gate: no netlist $netlist, run its synthesis or layout first" >&2; exit 1; }
-  design=(-nospecify "${cell_models[@]}" "$netlist")
+  cells="$FLOW_HOME/platforms/asap7/verilog/stdcell"
+  design=(-nospecify "$cells"/empty.v "$cells"/asap7sc7p5t_*_RVT_*.v "$netlist")
 fi
 
 rm -rf "$out"
