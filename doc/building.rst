@@ -56,9 +56,13 @@ Targets
      - Synthesizes ``tdm_qr``, ``tdm_lll``, ``tdm_llr`` and the search pipeline on their own and runs a
        subset of each unit test on the netlist (``GATE_UNITS``, ``GATE_FILTER_<unit>``). Not part of
        ``make ci``.
-   * - ``make gate-top``, ``make gate-top-reset``
-     - Run the short top-level test and the reset from unknown values on the netlist of the whole
-       design that ``make synth`` writes. Not part of ``make ci``.
+   * - ``make gate-top-sv``, ``make gate-top``, ``make gate-top-reset``
+     - Run the short top-level case through a plain testbench, the same case through cocotb, and the
+       reset from unknown values on the netlist of the whole design that ``make synth`` writes
+       (``GATE_TOP_NETLIST``). Not part of ``make ci``.
+   * - ``make gate-top-case``, ``make gate-top-sv-rtl``
+     - Write the files of the plain testbench's case with the model (``GATE_TOP_CASE``, ``short`` or
+       ``layers``), and run that testbench on the RTL build.
    * - ``make throughput``
      - Runs the throughput target job through ``tdm_top``. Not part of ``make ci``.
    * - ``make accuracy``

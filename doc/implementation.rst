@@ -674,20 +674,72 @@ threads of synthesis (2 by default). A unit netlist simulates at one to three cy
 against about 300 for the RTL of the whole design, so each unit runs a subset of its cases, which
 ``GATE_FILTER_<unit>`` names.
 
-The whole design runs from the netlist of ``make synth`` in ``build/syn/tdm_top/``:
+The whole design runs from the netlist of ``make synth`` in ``build/syn/tdm_top/``, or from the file that
+``GATE_TOP_NETLIST`` names:
 
 .. code-block:: sh
 
    make synth
-   make gate-top
+   make gate-top-sv
    make gate-top-reset
+   make gate-top
 
-``make gate-top`` runs ``test_gate_short`` of ``dv/top/test_top_gate.py``. It is one job of 3 PRBs with 7
-layers, modulations from QPSK to 256QAM mixed over the layers, LLL and adaptive expansion on (delta 0.99),
-random gaps on both inputs and backpressure on the output for 40% of the cycles. Every LLR is compared
-with the bit-true model, and the test fails when the model does not swap in any PRB of the run. It takes
-4,574 cycles (22 s on the RTL build in ``make test TESTS=top_gate_short``). ``GATE_TOP_FILTER`` picks another case, such as ``test_gate_layers``, which runs jobs of 2, 5
-and 8 layers. The test logs the cycle reached and the simulation speed every 200 cycles.
+``make gate-top-sv`` runs the short case of ``dv/top/test_top_gate.py`` (``test_gate_short``) through a
+plain testbench, which needs no cocotb access to the netlist. The case is one job of 3 PRBs with 7 layers,
+modulations from QPSK to 256QAM mixed over the layers, LLL and adaptive expansion on (delta 0.99), random
+gaps on both inputs and backpressure on the output for 40% of the cycles. ``make gate-top-case`` first
+draws the case as the cocotb test does (seed 54) and writes it to ``build/gate/top_sv/short/`` with
+``dv/top/write_gate_case.py``. The expected LLR beats and completion record come from the transaction
+model of ``dv/model``, and every RE passes the scoreboard of the top-level tests before it is written. The
+writer fails when the model does not swap in any PRB of the case.
+
+The testbench ``dv/top/tdm_top_gate_tb.sv`` reads the files, holds reset for 8 cycles and then drives the
+ports of ``tdm_top`` cycle by cycle with valid and ready handshakes. It compares every LLR beat (``tdata``,
+``tkeep``, ``tuser``, ``tlast``) as it leaves, then reads the completion record and the idle status. It
+reports its progress every 200 cycles and ends with one line that begins ``gate top: PASS`` or
+``gate top: FAIL``. It fails on the first LLR beat or register value that differs, on an unknown control
+output, a missing file or an unparsed line, and on its watchdogs: 20,000 cycles in all, or 5,000 cycles
+without a stream transfer while LLR beats are still expected (plusargs ``+cycle_limit`` and
+``+stall_limit``). The target passes only with the PASS line and exit status 0, and it stops the simulator
+when the memory of the run passes ``GATE_TOP_MEMORY_MB`` (12,000). ``GATE_TOP_CASE=layers`` runs the
+second case of ``test_top_gate.py``, with jobs of 2, 5 and 8 layers. ``make gate-top-sv-rtl`` runs the same
+testbench on the RTL build with the checkers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - File
+     - One line for each
+     - Fields, in hexadecimal but for the single bits
+   * - ``registers.txt``
+     - register step, in order
+     - operation, address, data, mask
+   * - ``channel.txt``, ``re.txt``
+     - input beat
+     - ``tdata``, ``tuser``, ``tlast``
+   * - ``llr.txt``
+     - expected LLR beat
+     - ``tdata``, ``tkeep``, ``tuser``, ``tlast``
+   * - ``pauses.txt``
+     - cycle of a pattern of 64 that repeats
+     - pause of the channel input, pause of the RE input, backpressure on the output
+
+The operations of ``registers.txt`` are a write (0), a read compared under the mask (1), a read repeated
+every 50 cycles until it matches under the mask (2), the release of the input beats up to the channel and
+RE counts in the data and mask fields (3), a wait until the number of LLR beats in the data field has left
+(4), and a wait of the cycles in the data field (5). An input starts a beat only after a transfer or from
+idle, so that a pause never takes back a valid beat. The testbench steps the pause patterns of the cocotb
+test by its own cycle count, so the gaps fall on other cycles and the short case takes 4,562 cycles against
+the 4,574 of the cocotb test. The expected values do not depend on the timing.
+
+``make test`` runs the testbench on the RTL build in ``top_gate_bench``. Both cases must pass, and three
+faults planted in copies of the case files must fail with their own message: one bit of LLR beat 700
+flipped, an unparsed register line and a missing pause file.
+
+``make gate-top`` runs ``test_gate_short`` itself through cocotb, and ``GATE_TOP_FILTER`` picks another case,
+such as ``test_gate_layers``. The test logs the cycle reached and the simulation speed every 200 cycles. It
+takes 4,574 cycles (22 s on the RTL build in ``make test TESTS=top_gate_short``).
 ``make gate-top-reset`` starts the netlist from unknown register and macro values, holds reset for 8
 cycles with every input idle, checks on each of the next 64 cycles that the AXI4-Lite ready and valid
 outputs, ``s_axis_ch_tready``, ``s_axis_re_tready``, ``m_axis_llr_tvalid``, ``m_axis_llr_tlast`` and
@@ -731,19 +783,51 @@ The unit netlists were synthesized from the RTL of commit ``0ef57ba``, which hol
 the LLR gain and not the gain lanes that replaced them, so the LLR row says nothing about the new lanes.
 Every other case of the four unit tests was not run on a netlist.
 
-The whole design was synthesized by ``make synth`` at commit ``f0ed718`` (see the results above).
-``make gate-top-reset GATE_TOP_NETLIST=<that netlist>`` passes: every control output is known on all 64
-cycles after reset, ``ID`` reads ``0x54444D01`` and ``STATUS`` reads idle. The run took 17 s and peaked at
-3.9 GB. The same check on the RTL build passes too, and it fails on a copy of the RTL in which the read
-response flag of ``tdm_ctl`` is left out of reset, which shows that it can see an unknown output.
+The whole design was synthesized by ``make synth`` at commit ``c44942f`` (see the results above). The runs
+below take that netlist with the testbench, case writer and script of commit ``7963726`` and one simulator
+thread, on a machine shared with other runs (load about 7 on 8 cores). The fakeram macros run on the macro
+models of the RTL build, and the cells run without timing. Memory is the sum over the simulator's
+processes of each one's share of its pages, read every 2 s.
 
-``make gate-top`` on that netlist, with the model of the same commit, has not completed. The simulator
-builds the netlist with the access that cocotb needs, which takes 19.6 GB of the machine's 24 GB. Three
-attempts with 2 simulator threads were stopped by a memory guard at 18.3 GB, 16.7 GB and 19.5 GB before
-the first cycle, the last with 0.3 GB left on the shared machine. A fourth attempt with one thread built
-the netlist in 8 minutes, left reset, read ``ID`` correctly and ran at 0.3 cycles a second (cycle 204 after
-711 s). At that speed the 4,574 cycles of the test take about 4 hours, and the first LLRs leave after about
-2,000 cycles, so no LLR of the whole-design netlist has been compared with the model. The reset check builds
-the same netlist without cocotb in 3.9 GB.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 10 14 12
+
+   * - Run
+     - Result
+     - Cycles
+     - Build, wall time, speed
+     - Peak memory
+   * - ``make gate-top-sv``
+     - passes. All 1,296 LLR beats (432 REs) equal the model, and so do the completion record and the
+       idle status at the end.
+     - 4,562
+     - 22 s, 105 s, 55.0 cycles a second
+     - 6.0 GB
+   * - ``make gate-top-sv GATE_TOP_CASE=layers``
+     - passes. All 864 LLR beats of the three jobs equal the model, and so do the three records.
+     - 6,706
+     - 22 s, 224 s, 33.2 cycles a second
+     - 6.8 GB
+   * - the testbench on a copy of the short case in which one bit of LLR beat 700 is flipped
+     - fails at that beat, as it must. The netlist gives the beat that the model gives.
+     - 3,301
+     - 23 s, 101 s, 42.3 cycles a second
+     - 6.0 GB
+   * - ``make gate-top-reset`` (at commit ``dddd8ea``)
+     - passes. Every control output is known on all 64 cycles after reset, ``ID`` reads ``0x54444D01``
+       and ``STATUS`` reads idle.
+     - 64 after 8 of reset, then two reads
+     - 21 s in all
+     - 4.1 GB in its largest process
+
+So the LLRs of the whole-design netlist have been compared with the model on both cases of
+``test_top_gate.py``, and every one matched. ``make gate-top``, which runs the same short case through
+cocotb, was not run on this netlist. On the netlist of commit ``f0ed718`` it did not complete, because the
+simulator builds the netlist with the access that cocotb needs in 19.6 GB of the machine's 24 GB and then
+ran at 0.3 cycles a second, so the test would have taken about 4 hours. The reset check of that netlist
+passed in 17 s and 3.9 GB. The same check on the RTL build passes too, and it fails on a copy of the RTL in
+which the read response flag of ``tdm_ctl`` is left out of reset, which shows that it can see an unknown
+output.
 
 .. include:: layout.rst
