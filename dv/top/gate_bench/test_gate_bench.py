@@ -30,12 +30,14 @@ def write_case(work, case):
     return out
 
 
-def run_bench(work, case_dir, name):
+def run_bench(work, case_dir, name, plusargs=()):
     """Run the testbench on the RTL build and return its exit status and result line."""
     print(f"running the testbench on {case_dir.name}", flush=True)
     command = ["tools/gate.sh", "--top", "tdm_top", "--rtl", "--threads", "1", "--tb", BENCH,
-               "--plusarg", f"+case_dir={case_dir}", "--out", str(work / f"run_{name}"), "--", "-f",
-               "rtl/tdm_sim.f"]
+               "--plusarg", f"+case_dir={case_dir}", "--out", str(work / f"run_{name}")]
+    for plusarg in plusargs:
+        command += ["--plusarg", plusarg]
+    command += ["--", "-f", "rtl/tdm_sim.f"]
     process = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
     print(process.stdout, flush=True)
     log = (work / f"run_{name}" / "tb.log").read_text()
@@ -83,3 +85,10 @@ def test_fault_fails(work, fault, message):
     code, line = run_bench(work, copy, fault.__name__)
     assert code != 0, f"the testbench passed with {fault.__name__}: {line}"
     assert line.startswith("gate top: FAIL") and message in line, line
+
+
+def test_watchdog_fails(work):
+    # Stop the short case long before its last LLR beat
+    code, line = run_bench(work, write_case(work, "short"), "watchdog", ["+cycle_limit=1000"])
+    assert code != 0, f"the testbench passed past its watchdog: {line}"
+    assert line.startswith("gate top: FAIL at cycle 1000") and "watchdog" in line, line
