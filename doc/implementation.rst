@@ -735,7 +735,8 @@ the 4,574 of the cocotb test. The expected values do not depend on the timing.
 
 ``make test`` runs the testbench on the RTL build in ``top_gate_bench``. Both cases must pass, and three
 faults planted in copies of the case files must fail with their own message: one bit of LLR beat 700
-flipped, an unparsed register line and a missing pause file.
+flipped, an unparsed register line and a missing pause file. The short case must also fail on the
+watchdog when it is given ``+cycle_limit=1000``.
 
 ``make gate-top`` runs ``test_gate_short`` itself through cocotb, and ``GATE_TOP_FILTER`` picks another case,
 such as ``test_gate_layers``. The test logs the cycle reached and the simulation speed every 200 cycles. It
