@@ -179,6 +179,7 @@ module tdm_top_gate_tb;
     return 1'b1;
   endfunction
 
+  // Read the register steps
   task automatic read_script();
     int fd;
     int number;
@@ -201,6 +202,7 @@ module tdm_top_gate_tb;
     $fclose(fd);
   endtask
 
+  // Read the beats of one input stream
   task automatic read_stream(input string name, inout in_beat_t beats[$]);
     int fd;
     int number;
@@ -221,6 +223,7 @@ module tdm_top_gate_tb;
     $fclose(fd);
   endtask
 
+  // Read the expected LLR beats
   task automatic read_expected();
     int fd;
     int number;
@@ -241,6 +244,7 @@ module tdm_top_gate_tb;
     $fclose(fd);
   endtask
 
+  // Read the pause patterns of the inputs and the output
   task automatic read_pauses();
     int fd;
     int number;
@@ -284,6 +288,7 @@ module tdm_top_gate_tb;
     end
   end
 
+  // Count the cycles after reset
   always @(posedge clk) begin
     if (running) cycle <= cycle + 1;
   end
