@@ -71,6 +71,8 @@ own release, so the delay is never seen.
      - meaning
    * - ``valid``
      - at least one entry is live
+   * - ``erased``
+     - the entry's PRB record is erased (a filled PRB, or one cut by a break)
    * - ``seq``, ``prb``
      - name of the oldest live entry, as its PRB record carried it
    * - ``entry``
@@ -135,6 +137,11 @@ The interface document leaves some choices to the design. You can rely on the fo
   tagged job then starts as soon as the channel stream has started it. Waiting inside the current
   job instead could block the channel stream, whose buffers are freed only as the RE stream
   moves on.
+* On the channel stream, a start-of-job beat with a later job's tag starts the head job at once,
+  keeps the beat, and then erases every PRB of that job as for a job that ends early. Each erased
+  record holds a channel entry, which is freed only after the job's REs have passed the search,
+  so the job must be started, and its REs allowed in, before its records can fill the channel
+  buffer. A job is skipped in this way with any number of PRBs.
 * The channel stream holds a start-of-job beat while the queue offers no job during an abort, as
   long as the queue is not empty.
 * Every failed check raises ``EV_FRAMING_CH`` or ``EV_FRAMING_RE`` once per beat, with

@@ -193,7 +193,8 @@ list. A start-of-job beat is handled as follows:
   starts at this beat;
 * with the tag of a later job that the stream may start, it ends the current job in the
   same way, every job ahead of the tagged one completes with all its PRBs erased, and the
-  tagged job starts at this beat;
+  tagged job starts at this beat. On the channel stream each job ahead is started before
+  its PRBs are erased, so it runs, its REs can leave and an abort ends it;
 * with any other tag (a tag that is not queued, or the tag of a job that this stream has
   already started), it is a framing error. Inside a job, the stream drains to the next
   ``sop`` beat and stays in the current job. Where a job is expected, the beat is
@@ -959,8 +960,13 @@ the job is aborted before that. Every channel entry is returned to tdm_ingest by
 PRB's job and number, never by the entry number held in the header.
 
 Parity is kept per word, so an even number of flips that is the same in the RAM word and in
-its copy is not detected. One flip in the RAM word with two in the channel entry of the copy
-makes the recompute read another PRB's channel. The known issues list gives these cases.
+its copy passes both checks. The job and PRB of every header are therefore compared with those
+of the oldest channel entry that tdm_ingest still holds for a running job, which belongs to the
+same PRB, and a header that names another PRB is erased as above. A PRB whose channel was
+erased (a skipped or cut PRB) is erased whatever its header says. The recompute of a repaired
+header reads that channel entry, with the job of the PRB's REs, so no field of the copy reaches
+it. Flips that are the same in both stores and leave the name intact are used as they read,
+like an even number of flips in a data word.
 
 A PRB is also erased after a recompute (flags 7 and 8) when the cap of 16 swaps ended its
 loop below ``swap_cap`` and part of the search had already been loaded with the first

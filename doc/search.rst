@@ -285,8 +285,13 @@ loaded, so no bank is loaded under a wrong name. The rules for an entry of an en
 only when its header names the oldest live channel entry, so a header whose ``job.seq`` was
 changed to that of an ended job is untrusted as well and never pops the entry of a live PRB.
 
-Fields of a clean header other than ``job.seq`` and ``prb`` are used as they read. Such flips
-are the same class as an even number of flips in a data word, which parity cannot detect.
+A PRB whose oldest live channel entry has ``erased`` set is loaded erased, whatever its
+header's ``flags.erased`` says, because the same flips in both stores can clear that flag. The
+request of a repaired header takes its flags from the channel entry too: ``erased`` from
+``chan_oldest.erased`` and every other flag clear, which tdm_qr and tdm_lll set again.
+
+Other fields of a clean header are used as they read. Such flips are the same class as an even
+number of flips in a data word, which parity cannot detect.
 
 Backlog watermark
 ~~~~~~~~~~~~~~~~~
