@@ -530,7 +530,9 @@ hang or wrong LLRs, and working on them showed two more. All four come from a he
 passes its check but is wrong. The name of every header is now checked against the oldest live
 channel entry of tdm_ingest, which no state error can change, and a recompute takes its channel
 entry from that entry and its job from the REs of the PRB (search document, section "Oldest live
-channel entry"). Rows H-1 to H-4 give each pattern.
+channel entry"). Rows H-1 to H-4 give each pattern. The changed design was then reviewed again
+against the requirements, the documents and the RTL, with a probe bound to the loader in 24
+top-level tests, and rows H-5 to H-10 are its findings.
 
 .. list-table::
    :header-rows: 1
@@ -574,4 +576,54 @@ channel entry"). Rows H-1 to H-4 give each pattern.
        channel entry, which never belongs to an ended job in the block. Such a header is
        untrusted instead
      - ``search_fe_header_oldest``
+   * - H-5
+     - with no bit error, the channel stream skips a queued job of more than 8 PRBs and starts
+       a later one. Each erased record of the skipped job held a channel entry, freed only after
+       the job's REs had passed, and the job could not start on the RE side before its last
+       record. The block hung, and an abort left entries of the skipped job for the next job's
+       PRBs to take
+     - high
+     - the channel stream starts the skipped job at once, keeps the beat and then erases every
+       PRB of the job, so its REs can start and an abort ends it (ingest document, section
+       "Framing details")
+     - ``top_framing_ch_skipped_job``, ``top_framing_ch_skipped_job_abort``, ``ingest_framing_ch``
+   * - H-6
+     - a PRB erased on the channel side whose header word holds one flip in the RAM and two in the
+       copy, one of them on ``flags.erased``. The request took the copy's flags, tdm_qr read a
+       channel entry that the erased record never wrote, and the PRB left with LLRs flagged only
+       as recomputed
+     - high
+     - the channel buffer keeps the erased state of every entry and gives it on ``chan_oldest``.
+       The request of a repaired header takes its flags from it, and a PRB whose entry is erased
+       is loaded erased whatever its clean header says
+     - ``search_fe_header_oldest``, ``top_header_erased_copy``, ``ingest_*`` (``a_oldest_erased``)
+   * - H-7
+     - the loader's rules for an entry of an ended job act only when its header names the oldest
+       live channel entry, which never belongs to an ended job in the block, so they cannot act
+       there
+     - low
+     - kept as a defence, and exercised by the front-end unit tests that drive ``ended``
+       directly. Listed in the known issues
+     - ``search_fe.test_ended_job``
+   * - H-8
+     - the front-end unit benches did not drive ``chan_oldest``, and an unknown value let the
+       channel-entry case of ``search_fe_header_mixed`` pass for the wrong reason
+     - low
+     - the benches drive it from a model of the channel buffer's order, and the front-end checker
+       asserts that it is known after reset
+     - ``search_fe*``
+   * - H-9
+     - the order that the rule relies on was checked only by the tests
+     - low
+     - the ingest checker asserts the allocation order, name and erased state of ``chan_oldest``,
+       and the front-end checker asserts that every recompute request carries the oldest live
+       channel entry and names it
+     - ``ingest_*``, ``search_fe*``, every top-level test
+   * - H-10
+     - a repaired header is erased when the copy's ``job.seq`` or ``prb`` differs from the name
+       of its REs, although the request no longer takes anything from the copy's name
+     - low
+     - kept, because such a PRB leaves flagged erased and a name that differs shows a copy
+       that cannot be relied on
+     - ``search_fe_header_mixed``, ``top_header_mixed``
 
