@@ -61,12 +61,14 @@ Missed targets and missing features
   routed netlist proved equal. Its worst setup path runs from the input ``job_data`` through 29
   hold buffers (853 ps). The other instances were laid out at several commits, which the layout
   document names, and ``make pnr`` has not run over every instance at one commit.
-* Gate level: ``make gate-top`` has not completed. The simulator builds the whole-design netlist
-  with the access that cocotb needs, and the build grew past the memory of the machine before
-  the first cycle in three attempts, so the LLRs of the whole-design netlist have not been
-  compared with the model. The reset check of the same netlist passes. The unit netlists of
-  ``make gate-units`` were synthesized from the RTL before the LLR gain lanes, the QR column
-  update and the lane modules, and each ran a subset of its cases.
+* Gate level: the whole-design netlist of ``c44942f`` passes both cases of ``test_top_gate.py``
+  through the plain testbench of ``make gate-top-sv``, and every LLR matches the model. The
+  netlist runs without timing, and its RAM macros run on the models of the RTL build.
+  ``make gate-top``, which runs the same case through cocotb, has not completed on any netlist,
+  because the simulator needs 19.6 GB to build the netlist with cocotb access. The unit netlists
+  of ``make gate-units`` were synthesized from the RTL before the LLR gain lanes, the QR column
+  update and the lane modules, and each ran a subset of its cases. Later changes of the channel
+  buffer, the framing of a skipped job and the search loader are not in that netlist.
 * Accuracy: ``make accuracy`` at 48,000 vectors per point (commit ``b4b1241``) misses no point,
   but neither detector erred at any of the six points, so the ratio is not resolved anywhere.
   The model document gives the bounds.
@@ -96,6 +98,9 @@ Weaknesses found by review or probes
   before it to leave the front end. The recovery measure of a parity hit, the cycles added to the
   idle time, is 521 to 609. The tests also hold the time from the event to 2,000 cycles, and a
   PRB with many LLL swaps could pass that bound while the added time stays within it.
+* The loader's rules for an entry of an ended job act only when its header names the oldest
+  live channel entry, which never belongs to an ended job in the block, so only the front-end
+  unit tests, which drive ``ended`` directly, reach them.
 * Of the ingest tests, only ``ingest_abort.test_abort_seq_reused`` and
   ``ingest_oldest.test_oldest_abort_held`` hold channel entries at an abort, so only these would
   show an entry of an ended job given as live. The front-end benches keep an ended job's channel
