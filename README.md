@@ -46,23 +46,25 @@ known-issues list gives every miss with its reason.
 | cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB | 5.785 | at most 6.0 | `make throughput` | `31e82b3` |
 | preprocessing cycles per PRB, same run | 664.8 | at most 800 | `make throughput` | `31e82b3` |
 | tightened REs, same run | 0 | 0 | `make throughput` | `31e82b3` |
-| RTL LLRs against the bit-true model | bit-exact on every test but the listed `top_header_mixed` | bit-exact | `make test` | `31e82b3` |
+| RTL LLRs against the bit-true model | bit-exact on every test | bit-exact | `make test` | `31e82b3` |
 | hard-decision BER against QRM-MLD, 48,000 vectors per point | no point missed. Neither detector erred at any of the six points, so no ratio is resolved (BER of both below 7.8e-6 to 1.3e-6) | 1.5x at 4x4, 4x at 8x8 | `make accuracy` | `b4b1241` |
 | the two ill-conditioned 8x8 64QAM draws that missed before | bit-exact, and every hard decision equal to the floating-point detector | equal | `make test` (`top_accuracy_draws`) | `31e82b3` |
 | recovery after an abort | at most 1,226 cycles | 2,000 | `make test` | `31e82b3` |
 | recovery after a bad descriptor | 26 cycles | 2,000 | `make test` | `31e82b3` |
 | recovery after a framing error or a buffer parity hit | at most 1,714 cycles added (state-buffer hit with the state buffer full and a 63-swap PRB in tdm_lll) | 2,000 | `make test` | `31e82b3` |
-| recovery after an unreadable state header | idle 1,029 to 1,032 cycles after the parity event, with fewer cycles than a clean job | 2,000 | `make test` (`top_header_*`) | `31e82b3` |
+| recovery after an unreadable or renamed state header | idle 1,029 to 1,032 cycles after the parity event, with fewer cycles than a clean job | 2,000 | `make test` (`top_header_*`) | `23dd77f` |
+| recovery after a repaired state header, recomputed | idle 1,866 cycles after the parity event, 521 to 609 cycles added | 2,000 | `make test` (`top_header_mixed`, `top_header_copy_job`, `top_header_traffic_behind`) | `23dd77f` |
 | recovery after parity hits on two consecutive state entries, counted together | 2,060 cycles added, missed | 2,000 | `make test` (`top_parity_two_entries`) | `31e82b3` |
 | line and branch coverage of the RTL | 98.6 % and 98.6 %, every cover point hit, every test but the listed ones passing under Verilator | 90 % | `make coverage` | `31e82b3` |
 | mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved equivalent, none waived) | 30, at most 2 waived | `make mutants` | `31e82b3` |
 | formal proofs | 15 of 15 pass: 11 unbounded proofs, 2 bounded proofs and 2 cover runs | every proof passes | `make formal` | `31e82b3` |
-| clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -496.9 ps by static timing, met with 12.4 ps to spare by the layout estimate of synthesis | 1.667 ns | `make synth` | `f0ed718` |
+| clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -294.5 ps by static timing, met with 26.2 ps to spare by the layout estimate of synthesis | 1.667 ns | `make synth` | `c44942f` |
 | layout of the 22 unit, sub-unit, lane and row instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 44.4 ps, worst hold slack 9.3 ps, every routed netlist proved equal to its RTL | no negative slack, 0, 0, proved | `make pnr`, instance by instance | see the layout section of the implementation document |
 | synthesized unit netlists of `tdm_out`, `tdm_ctl`, `tdm_ingest`, `tdm_state_buf`: unit test, and reset from unknown values | both pass | pass | `make pnr-gate` | `37b9503`, `f0545ce` (ingest) |
 | synthesized unit netlists of `tdm_qr`, `tdm_lll`, `tdm_llr` and the search pipeline: a subset of each unit test | pass | pass | `make gate-units` | `e5ede73` (RTL of `0ef57ba`) |
-| whole-design netlist: reset from unknown values | every control output known, `ID` and `STATUS` read correctly | pass | `make gate-top-reset` | `f0ed718` |
-| whole-design netlist: short top-level test against the model | not completed: 0.3 cycles a second, stopped at cycle 604 of 4,574 after 1,800 s, before the first LLR, so about 4 hours in all | pass within 2 hours | `make gate-top` | `f0ed718` |
+| whole-design netlist: reset from unknown values | every control output known, `ID` and `STATUS` read correctly | pass | `make gate-top-reset` | `dddd8ea` (netlist of `c44942f`) |
+| whole-design netlist: short top-level test against the model, plain testbench | pass: 4,562 cycles, all 1,296 LLR beats, the completion record and the idle status equal to the model, 105 s (22 s build) at 55.0 cycles a second, 6.0 GB. The case of 2, 5 and 8 layers passes too (864 beats) | pass within 2 hours | `make gate-top-sv` | `7963726` (netlist of `c44942f`) |
+| whole-design netlist: the same test through cocotb | not completed: the simulator needs 19.6 GB to build the netlist with cocotb access | pass within 2 hours | `make gate-top` | `f0ed718` |
 
 The design is laid out unit by unit, because at 3 million cells it is far past the 40,000 cells
 up to which a block is laid out whole. The four small units are laid out whole. Every part of a
@@ -79,14 +81,12 @@ the logic that follows each unregistered output.
 | `tdm_search` | `tdm_search_expand`, `tdm_search_centre`, `tdm_search_count` (the multipliers of one stage, at level 0) and one lane of the front-end rotation (`tdm_search_rotate_lane`) | 16 stages, and a rotation of 4 identical lanes (149,284 cells) |
 | `tdm_llr` | `tdm_llr_map`, `tdm_llr_error`, `tdm_llr_sum`, `tdm_llr_energy` (the rows and sums of an LLR lane) and `tdm_llr_gain` (a gain lane of the soft output) | two LLR lanes of about 170,000 cells each, and the soft output |
 
-Release 1.0 is not marked. Every feature is built and tested at the top level, but two faults of
-the state header remain, each needing three or more bit errors in one header word. One flip in
-the RAM word with two flips of its channel-entry field in the flop copy makes the recompute read
-another PRB's channel, so that PRB leaves with wrong LLRs (data corruption). An even number of
-flips that is the same in the RAM word and its copy, on the job or PRB field, holds that PRB's
-REs until software aborts the job (a hang). The clock is also missed by static timing before
-layout, and two parity hits on consecutive state entries take longer than 2,000 cycles to
-recover. Misses and open items are listed in [doc/known_issues.rst](doc/known_issues.rst).
+Release 1.0 is not marked. Every feature is built and tested at the top level, no data
+corruption or hang is known, and the whole-design netlist passes a top-level test against the
+model. The release is held back by the clock, because static timing of the whole design before
+layout still fails paths in six units (the laid-out instances meet it), and by the recovery from
+parity hits on two consecutive state entries, which adds 2,060 cycles against 2,000. Misses and
+open items are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Building and testing
 
