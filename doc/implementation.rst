@@ -785,7 +785,7 @@ the LLR gain and not the gain lanes that replaced them, so the LLR row says noth
 Every other case of the four unit tests was not run on a netlist.
 
 The whole design was synthesized by ``make synth`` at commit ``c44942f`` (see the results above). The runs
-below take that netlist with the testbench, case writer and script of commit ``7963726`` and one simulator
+below take that netlist with the testbench, case writer and script of commit ``1de0b33`` and one simulator
 thread, on a machine shared with other runs (load about 7 on 8 cores). The fakeram macros run on the macro
 models of the RTL build, and the cells run without timing. Memory is the sum over the simulator's
 processes of each one's share of its pages, read every 2 s.
@@ -815,7 +815,7 @@ processes of each one's share of its pages, read every 2 s.
      - 3,301
      - 23 s, 101 s, 42.3 cycles a second
      - 6.0 GB
-   * - ``make gate-top-reset`` (at commit ``dddd8ea``)
+   * - ``make gate-top-reset`` (at commit ``56323dd``)
      - passes. Every control output is known on all 64 cycles after reset, ``ID`` reads ``0x54444D01``
        and ``STATUS`` reads idle.
      - 64 after 8 of reset, then two reads

@@ -62,8 +62,8 @@ known-issues list gives every miss with its reason.
 | layout of the 22 unit, sub-unit, lane and row instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 44.4 ps, worst hold slack 9.3 ps, every routed netlist proved equal to its RTL | no negative slack, 0, 0, proved | `make pnr`, instance by instance | see the layout section of the implementation document |
 | synthesized unit netlists of `tdm_out`, `tdm_ctl`, `tdm_ingest`, `tdm_state_buf`: unit test, and reset from unknown values | both pass | pass | `make pnr-gate` | `37b9503`, `f0545ce` (ingest) |
 | synthesized unit netlists of `tdm_qr`, `tdm_lll`, `tdm_llr` and the search pipeline: a subset of each unit test | pass | pass | `make gate-units` | `e5ede73` (RTL of `0ef57ba`) |
-| whole-design netlist: reset from unknown values | every control output known, `ID` and `STATUS` read correctly | pass | `make gate-top-reset` | `dddd8ea` (netlist of `c44942f`) |
-| whole-design netlist: short top-level test against the model, plain testbench | pass: 4,562 cycles, all 1,296 LLR beats, the completion record and the idle status equal to the model, 105 s (22 s build) at 55.0 cycles a second, 6.0 GB. The case of 2, 5 and 8 layers passes too (864 beats) | pass within 2 hours | `make gate-top-sv` | `7963726` (netlist of `c44942f`) |
+| whole-design netlist: reset from unknown values | every control output known, `ID` and `STATUS` read correctly | pass | `make gate-top-reset` | `56323dd` (netlist of `c44942f`) |
+| whole-design netlist: short top-level test against the model, plain testbench | pass: 4,562 cycles, all 1,296 LLR beats, the completion record and the idle status equal to the model, 105 s (22 s build) at 55.0 cycles a second, 6.0 GB. The case of 2, 5 and 8 layers passes too (864 beats) | pass within 2 hours | `make gate-top-sv` | `1de0b33` (netlist of `c44942f`) |
 | whole-design netlist: the same test through cocotb | not completed: the simulator needs 19.6 GB to build the netlist with cocotb access | pass within 2 hours | `make gate-top` | `f0ed718` |
 
 The design is laid out unit by unit, because at 3 million cells it is far past the 40,000 cells
