@@ -264,6 +264,18 @@ Top-level tests
        job model without the simulator, with outputs that break a rule rejected
      - recomputed, capped and erased PRB
      - RV-1, RV-2
+   * - ``top_gate_short``, ``top_gate_layers``
+     - the two cases that the whole-design netlist runs, here on the RTL build: 3 PRBs of 7 mixed
+       layers with LLL and adaptive expansion, and jobs of 2, 5 and 8 layers, with gaps and
+       backpressure, every LLR against the model
+     - the netlist's top-level test
+     -
+   * - ``top_gate_bench``
+     - the plain testbench of ``make gate-top-sv`` on the RTL build with both cases written by the
+       model, which must pass, and with a flipped LLR bit, an unparsed line, a missing file and a
+       short cycle watchdog, each of which must fail with its own message
+     - the plain testbench of the netlist test
+     -
    * - ``top_accuracy_draws``
      - the two ill-conditioned 8x8 64QAM draws of the directed case
        ``dv/tests/cases/accuracy_8x8_64qam_23db.json`` as one 2-PRB job, each draw's 16 REs
