@@ -79,9 +79,11 @@ macros="$(grep -oE '\b(fakeram[0-9]*|fakeregfile)_[0-9]+x[0-9]+\b' "$netlist" | 
 echo "layout: $unit macros: ${macros:-none}"
 
 # Place and route through the stock flow
+# Run the flow without the make flags of the caller. Under a parallel make the flow copies the
+# constraints of a step before the step has written them, and fails.
 echo "layout: $unit place and route on $cores cores"
 flow_status=0
-make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$out/flow" \
+env -u MAKEFLAGS -u MFLAGS make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$out/flow" \
   OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" \
   PNR_HOME="$(dirname "$config")" PNR_UNIT="$unit" PNR_TOP="$top" PNR_NETLIST="$netlist" \
   PNR_SDC="$sdc" PNR_MACROS="$macros" PNR_UTILIZATION="$utilization" PNR_DENSITY="$density" PNR_ASPECT="$aspect" \
