@@ -35,7 +35,15 @@ list, one at a time, and print the figures with:
 
 ``make pnr-<unit>`` lays out one unit, and ``make pnr-report`` prints the figures of the layouts that are
 already in ``build/pnr/``. ``PNR_UNITS`` selects the instances (by default every instance of the table
-below) and ``PNR_CORES`` the cores of each layout (4 by default). A layout of a unit does the following:
+below) and ``PNR_CORES`` the cores of each layout (4 by default). Layouts of several instances can run
+side by side under ``make -j``, and ``make pnr-report`` then reads them together:
+
+.. code-block:: sh
+
+   nice make -j4 -k PNR_CORES=1 pnr-out pnr-ctl pnr-ingest pnr-state_buf
+   make pnr-report
+
+A layout of a unit does the following:
 
 #. It synthesizes the unit as ``make synth`` does, and also keeps the synthesis stages that guide the
    equivalence check.
@@ -293,15 +301,15 @@ the sub-units are not run. Only ``tdm_rsqrt`` has a unit test of its own, and th
 Results
 ~~~~~~~
 
-The figures below were measured by ``make pnr PNR_CORES=2`` at commit ``37b9503``, one layout after the
-other on a shared machine. ``ingest`` was laid out again with ``make pnr-ingest`` at commit ``f0545ce``,
-after the reset of its channel read parity flag, and ``search_expand`` with ``make pnr-search_expand`` on
-the enumerator of commit ``c7bd343``, after its square was changed to the error magnitude. Cells and area leave out fill and tap cells and include the macros. Slack is in
-ps, and the time covers synthesis, the flow and the equivalence check.
+Every instance of the table of instances was laid out at commit ``26373c6`` with ``make pnr-<unit>
+PNR_CORES=1``, four layouts at a time (``make -j4 -k``) on a shared machine, and the figures below were
+then read by ``make pnr-report``. The 22 layouts took 19.5 minutes in all. Cells and area leave out fill
+and tap cells and include the macros. Slack is in ps, and the time covers synthesis, the flow and the
+equivalence check of the instance on one core.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 8 9 7 8 8 8 8 5 8 9 8
+   :widths: 20 8 9 7 8 8 8 8 5 8 9 8
 
    * - Instance
      - Cells
@@ -326,7 +334,7 @@ ps, and the time covers synthesis, the flow and the equivalence check.
      - 0
      - 0
      - proved
-     - 178
+     - 168
    * - ``ctl``
      - 27,164
      - 3,647.5
@@ -338,31 +346,43 @@ ps, and the time covers synthesis, the flow and the equivalence check.
      - 0
      - 0
      - proved
-     - 351
+     - 253
    * - ``ingest``
-     - 34,547
-     - 8,964.9
-     - 32.0
-     - 40.3
-     - 71.6
-     - 559.7
-     - 20.4
+     - 37,225
+     - 9,172.0
+     - 32.4
+     - 52.5
+     - 73.3
+     - 557.6
+     - 33.7
      - 0
      - 0
      - proved
-     - 218
+     - 318
    * - ``state_buf``
-     - 4,626
-     - 4,060.4
+     - 3,618
+     - 3,889.0
      - 20.3
-     - 659.7
-     - 41.5
-     - 899.1
-     - 23.6
+     - 550.0
+     - 43.2
+     - 923.4
+     - 23.9
      - 0
      - 0
      - proved
-     - 144
+     - 99
+   * - ``search_expand``
+     - 25,521
+     - 3,630.4
+     - 45.0
+     - 106.4
+     - 44.0
+     - 914.9
+     - 16.0
+     - 0
+     - 0
+     - proved
+     - 205
    * - ``qr_scale``
      - 39,762
      - 5,176.6
@@ -374,7 +394,7 @@ ps, and the time covers synthesis, the flow and the equivalence check.
      - 0
      - 0
      - proved
-     - 233
+     - 371
    * - ``qr_noise``
      - 3,559
      - 468.8
@@ -386,7 +406,7 @@ ps, and the time covers synthesis, the flow and the equivalence check.
      - 0
      - 0
      - proved
-     - 86
+     - 104
    * - ``rsqrt``
      - 5,163
      - 720.6
@@ -398,7 +418,7 @@ ps, and the time covers synthesis, the flow and the equivalence check.
      - 0
      - 0
      - proved
-     - 80
+     - 98
    * - ``lll_lovasz``
      - 6,100
      - 797.5
@@ -410,19 +430,7 @@ ps, and the time covers synthesis, the flow and the equivalence check.
      - 0
      - 0
      - proved
-     - 92
-   * - ``search_expand``
-     - 26,178
-     - 3,793.6
-     - 44.9
-     - 94.4
-     - 48.6
-     - 909.3
-     - 18.3
-     - 0
-     - 0
-     - proved
-     - 254
+     - 131
    * - ``search_centre``
      - 27,940
      - 3,998.2
@@ -434,7 +442,7 @@ ps, and the time covers synthesis, the flow and the equivalence check.
      - 0
      - 0
      - proved
-     - 163
+     - 261
    * - ``search_count``
      - 11,525
      - 1,597.3
@@ -446,70 +454,7 @@ ps, and the time covers synthesis, the flow and the equivalence check.
      - 0
      - 0
      - proved
-     - 98
-
-Every instance meets every goal at its first attempt, so no setting was changed for a second one. A pass of
-``make pnr-<unit>`` over every instance at the same commit, with 1 or 2 cores a layout, gave the same
-figures but the times. The equivalence check compares the routed netlist with free registers, because the
-flow keeps every register but adds and resizes buffers. It does not judge clock-domain crossings, of which
-the design has none.
-
-A sub-unit laid out on its own sees its ports with the budgets of the constraints (333 ps of input and
-output delay), not with the logic that drives them inside its unit. Its figures therefore say nothing about
-a path that crosses its boundary in the whole design, such as the multiplies whose operands are selected in
-the same cycle, which are listed under the failing paths of synthesis. Nor do they say anything about the
-other parts of its unit.
-
-``make pnr-gate`` ran on the four unit netlists that these layouts wrote, and every check passes:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 52 30
-
-   * - Unit
-     - Unit test on the netlist
-     - Reset from unknown values
-   * - ``tdm_out``
-     - all 8 cases of ``test_out`` pass
-     - every control output known
-   * - ``tdm_ctl``
-     - all 11 cases of ``test_ctl`` pass
-     - every control output known
-   * - ``tdm_ingest``
-     - both cases of ``ingest_normal`` pass
-     - every control output known
-   * - ``tdm_state_buf``
-     - the 4 cases run pass
-     - every control output known
-
-The first run of the reset check found ``chan_perr`` of ``tdm_ingest`` unknown on all 16 cycles, because the
-channel buffer registered it only when a read returned and never cleared it in reset. The register is now
-reset, and ``make pnr-gate`` at commit ``f0545ce`` passes on ``tdm_ingest``. Before the reset of
-``m_axis_llr_tlast`` was added, the same check found that output of ``tdm_out`` unknown.
-
-Results of the lanes
-~~~~~~~~~~~~~~~~~~~~
-
-The lanes and the two reduced LLL instances were laid out one at a time with ``make pnr-<unit>
-PNR_CORES=3`` on a shared machine, each at the commit given in the second table. The RTL of each
-instance is the same at the commit of this document.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 8 9 7 8 8 8 8 5 8 9 8
-
-   * - Instance
-     - Cells
-     - Area (um2)
-     - Util. (%)
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - DRC
-     - Unrouted
-     - Equivalence
-     - Time (s)
+     - 132
    * - ``qr_column_row``
      - 9,364
      - 1,308.2
@@ -521,7 +466,7 @@ instance is the same at the commit of this document.
      - 0
      - 0
      - proved
-     - 208
+     - 156
    * - ``lll_sr_lane``
      - 9,210
      - 1,225.7
@@ -533,7 +478,7 @@ instance is the same at the commit of this document.
      - 0
      - 0
      - proved
-     - 235
+     - 141
    * - ``lll_rot_lane``
      - 15,682
      - 2,063.9
@@ -545,7 +490,7 @@ instance is the same at the commit of this document.
      - 0
      - 0
      - proved
-     - 450
+     - 211
    * - ``search_rotate_lane``
      - 43,033
      - 5,825.7
@@ -557,7 +502,7 @@ instance is the same at the commit of this document.
      - 0
      - 0
      - proved
-     - 656
+     - 352
    * - ``lll_sr``
      - 22,878
      - 3,019.6
@@ -569,7 +514,7 @@ instance is the same at the commit of this document.
      - 0
      - 0
      - proved
-     - 407
+     - 254
    * - ``lll_rot``
      - 39,216
      - 5,118.1
@@ -581,55 +526,121 @@ instance is the same at the commit of this document.
      - 0
      - 0
      - proved
-     - 364
+     - 390
+   * - ``llr_gain``
+     - 4,948
+     - 666.5
+     - 43.2
+     - 374.0
+     - 27.9
+     - 1,044.2
+     - 17.1
+     - 0
+     - 0
+     - proved
+     - 98
+   * - ``llr_map``
+     - 12,274
+     - 1,652.5
+     - 44.1
+     - 354.7
+     - 43.7
+     - 1,031.9
+     - 19.9
+     - 0
+     - 0
+     - proved
+     - 151
+   * - ``llr_error``
+     - 14,522
+     - 1,941.5
+     - 45.4
+     - 135.3
+     - 28.7
+     - 920.2
+     - 9.3
+     - 0
+     - 0
+     - proved
+     - 206
+   * - ``llr_sum``
+     - 19,362
+     - 2,556.5
+     - 45.2
+     - 84.1
+     - 39.5
+     - 892.3
+     - 17.9
+     - 0
+     - 0
+     - proved
+     - 238
+   * - ``llr_energy``
+     - 6,919
+     - 917.5
+     - 45.5
+     - 197.3
+     - 32.4
+     - 972.9
+     - 17.5
+     - 0
+     - 0
+     - proved
+     - 151
+
+No figure but the time moved from the latest earlier layout of each instance, at its own commit. Every
+instance met every goal at its first attempt, so no setting was changed for a second one. The equivalence
+check compares the routed netlist with free registers, because the flow keeps every register but adds and
+resizes buffers. It does not judge clock-domain crossings, of which the design has none.
+
+``search_rotate_lane`` has 37,339 cells after synthesis, under the limit, and 43,033 after layout, because
+the flow adds buffers and hold cells. The layout of ``ingest`` starts from 30,046 cells of synthesis. Its
+worst setup path at the slow corner runs from the input ``job_data`` to ``u_chbuf.allocated`` and holds 29
+hold buffers with 853 ps of delay. The flow adds them to meet hold from the inputs, whose minimum input
+delay (33 ps) lies far below the latency of the clock tree at the register (262 ps at the slow corner). The
+worst path between registers (``u_re_in.out_data`` to ``u_jobs.head_job``) has 92.5 ps to spare.
+
+A sub-unit laid out on its own sees its ports with the budgets of the constraints (333 ps of input and
+output delay), not with the logic that drives them inside its unit. Its figures therefore say nothing about
+a path that crosses its boundary in the whole design, such as the multiplies whose operands are selected in
+the same cycle, which are listed under the failing paths of synthesis. Nor do they say anything about the
+other parts of its unit.
+
+``make pnr-gate`` then ran at the same commit on the four unit netlists that these layouts wrote, in 12
+minutes, and every check passes. The pattern of ``tdm_state_buf`` (``test_abort``) also selects
+``test_abort_during_write``, so that unit runs every case but ``test_header_copy``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 16 22 36
+   :widths: 18 52 30
 
-   * - Instance
-     - Commit
-     - Cells by synthesis
-     - Lanes
-   * - ``qr_column_row``
-     - ``39ee3ff``
-     - 8,186
-     - 1 of 16
-   * - ``lll_sr_lane``
-     - ``d710ea5``
-     - 8,079
-     - 1 of 8
-   * - ``lll_rot_lane``
-     - ``d710ea5``
-     - 14,486
-     - 1 of 8
-   * - ``search_rotate_lane``
-     - ``b84c446``
-     - 37,339
-     - 1 of 4
-   * - ``lll_sr``
-     - ``6547037``
-     - 19,829
-     - 2 of 8
-   * - ``lll_rot``
-     - ``f7890c8``
-     - 36,191
-     - 2 of 8
+   * - Unit
+     - Unit test on the netlist
+     - Reset from unknown values
+   * - ``tdm_out``
+     - all 8 cases of ``test_out`` pass (78 s)
+     - every control output known
+   * - ``tdm_ctl``
+     - all 11 cases of ``test_ctl`` pass (224 s)
+     - every control output known
+   * - ``tdm_ingest``
+     - both cases of ``ingest_normal`` pass (328 s)
+     - every control output known
+   * - ``tdm_state_buf``
+     - the 5 cases run pass (78 s)
+     - every control output known
 
-Every lane and reduced instance met every goal at its first attempt. ``lll_rot`` was first laid out with 1
-lane, at commit ``6e5aeaf`` (21,541 cells by synthesis), where it met every goal with 66.6 ps of setup slack
-at the slow corner, and then with 2 lanes to include the fan-out of the coefficients.
-``search_rotate_lane`` has 37,339 cells after synthesis, under the limit, and 43,033 after layout, because
-the flow adds buffers and hold cells. The QR row was first laid out before its update took the projection
-with two more fraction bits, at commit ``90ba4ac``, where it met every goal with 110.8 ps of setup slack
-at the slow corner. The table gives the current row.
+The first run of the reset check found ``chan_perr`` of ``tdm_ingest`` unknown on all 16 cycles, because the
+channel buffer registered it only when a read returned and never cleared it in reset. Before the reset of
+``m_axis_llr_tlast`` was added, the same check found that output of ``tdm_out`` unknown. Both registers are
+now reset.
 
-Outputs of the lanes
-~~~~~~~~~~~~~~~~~~~~
+Ports of the lanes and rows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The constraints give every output of a lane laid out on its own an output delay of 333 ps, which stands
-in for the logic that follows it inside its unit. Every output of ``qr_column_row`` and
-``search_rotate_lane`` comes straight from a register. The LLL lanes and the two reduced LLL instances
+in for the logic that follows it inside its unit. Every output of ``qr_column_row``, ``search_rotate_lane``
+and the five LLR instances comes straight from a register. The LLL lanes and the two reduced LLL instances
 have outputs that pass through logic first, and the table below names the logic that follows each of them
 in the unit. That logic is not part of any layout, and its delay against the 333 ps budget has not been
 measured.
@@ -665,167 +676,15 @@ measured.
 The new T and T^-1 entries of ``lll_sr_lane`` are the low bits of registers, and ``new_w_re``, ``new_w_im``
 and ``n_val`` are registers.
 
-The LLR unit was laid out by its lanes and rows with ``make pnr-<instance> PNR_CORES=1``. Every output
-of the five instances comes from a register. Every one met every goal at its first attempt, and
-``llr_gain`` also met them at commit ``0265a3e`` (365.3 ps of setup slack at the slow corner), before each
-mantissa part took its own copy of the distance.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 10 8 9 7 8 8 8 8 5 8 7
-
-   * - Instance
-     - Commit
-     - Cells
-     - Area (um2)
-     - Util. (%)
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - DRC
-     - Unrouted
-     - Equivalence
-   * - ``llr_gain``
-     - ``9fa5050``
-     - 4,948
-     - 666.5
-     - 43.2
-     - 374.0
-     - 27.9
-     - 1,044.2
-     - 17.1
-     - 0
-     - 0
-     - proved
-   * - ``llr_map``
-     - ``ba36aa2``
-     - 12,274
-     - 1,652.5
-     - 44.1
-     - 354.7
-     - 43.7
-     - 1,031.9
-     - 19.9
-     - 0
-     - 0
-     - proved
-   * - ``llr_error``
-     - ``ba36aa2``
-     - 14,522
-     - 1,941.5
-     - 45.4
-     - 135.3
-     - 28.7
-     - 920.2
-     - 9.3
-     - 0
-     - 0
-     - proved
-   * - ``llr_sum``
-     - ``ba36aa2``
-     - 19,362
-     - 2,556.5
-     - 45.2
-     - 84.1
-     - 39.5
-     - 892.3
-     - 17.9
-     - 0
-     - 0
-     - proved
-   * - ``llr_energy``
-     - ``bf0140f``
-     - 6,919
-     - 917.5
-     - 45.5
-     - 197.3
-     - 32.4
-     - 972.9
-     - 17.5
-     - 0
-     - 0
-     - proved
-
 The inputs of the LLR instances are driven inside ``tdm_llr`` by registers, or by short selects of
 registers: a 4-to-1 phase select of the held metrics for the gain lane, a 16-to-1 read of the meta ring
 for its mantissa and shift, a 4-to-1 phase select of the issued symbols for a map row, the clipping
 compare of the lane for an error row, and an 8-to-1 ring read of ``y0``. The input budget of 333 ps stands
 in for these selects, and their delay has not been measured.
 
-Three instances were laid out again after the state header rules and the single parents register of the
-enumerator changed their RTL, each with ``make pnr-<instance> PNR_CORES=2`` or 3. Each met every goal.
-``ingest`` was then laid out once more with ``make pnr-ingest PNR_CORES=1`` at commit ``c44942f``, after the
-channel buffer began to keep the allocation order of its entries, and met every goal at that attempt. The
-table gives that layout.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 10 8 9 7 8 8 8 8 5 8 7
-
-   * - Instance
-     - Commit
-     - Cells
-     - Area (um2)
-     - Util. (%)
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - DRC
-     - Unrouted
-     - Equivalence
-   * - ``search_expand``
-     - ``c43f403``
-     - 25,521
-     - 3,630.4
-     - 45.0
-     - 106.4
-     - 44.0
-     - 914.9
-     - 16.0
-     - 0
-     - 0
-     - proved
-   * - ``state_buf``
-     - ``c172937``
-     - 3,618
-     - 3,889.0
-     - 20.3
-     - 550.0
-     - 43.2
-     - 923.4
-     - 23.9
-     - 0
-     - 0
-     - proved
-   * - ``ingest``
-     - ``c44942f``
-     - 37,225
-     - 9,172.0
-     - 32.4
-     - 52.5
-     - 73.3
-     - 557.6
-     - 33.7
-     - 0
-     - 0
-     - proved
-
-The layout of ``ingest`` at ``c44942f`` started from 30,046 cells of synthesis. It took 751 s on one core,
-beside the synthesis of the whole design, and peaked at 0.7 GB. At ``c172937`` the instance had 35,467 cells
-and 105.7 ps of setup slack at the slow corner. Its worst setup path at the slow corner now runs from the
-input ``job_data`` to ``u_chbuf.allocated`` and holds 29 hold buffers with 853 ps of delay. The flow adds them
-to meet hold from the inputs, whose minimum input delay (33 ps) lies far below the latency of the clock tree
-at the register (262 ps at the slow corner). The worst path between registers (``u_re_in.out_data`` to
-``u_jobs.head_job``) has 92.5 ps to spare.
-
 What is not met
 ~~~~~~~~~~~~~~~
 
-* ``make pnr`` has not run over every instance at one commit. Each instance was laid out at the commit
-  that its table gives, and the RTL files of ``tdm_ctl``, ``tdm_out``, ``qr_scale``, ``qr_noise``, ``rsqrt``,
-  ``lll_lovasz``, ``search_centre`` and ``search_count`` has not changed since.
 * The logic that follows the unregistered outputs of the LLL lanes and of ``lll_sr`` and ``lll_rot``
   inside ``tdm_lll`` is not laid out, and its delay against the output budget of 333 ps is not measured.
 * Each lane is laid out alone. A signal that drives several lanes in its unit (the projection of the
