@@ -301,9 +301,9 @@ the sub-units are not run. Only ``tdm_rsqrt`` has a unit test of its own, and th
 Results
 ~~~~~~~
 
-Every instance of the table of instances was laid out at commit ``26373c6`` with ``make pnr-<unit>
-PNR_CORES=1``, four layouts at a time (``make -j4 -k``) on a shared machine, and the figures below were
-then read by ``make pnr-report``. The 22 layouts took 19.5 minutes in all. Cells and area leave out fill
+Every instance of the table of instances was laid out from the RTL of commit ``981ae34``, with the
+layout script of commit ``9de89fd``, by ``make pnr-<unit> PNR_CORES=1``, four layouts at a time
+(``make -j4 -k``) on a shared machine, and the figures below were then read by ``make pnr-report``. The 22 layouts took 19.5 minutes in all. Cells and area leave out fill
 and tap cells and include the macros. Slack is in ps, and the time covers synthesis, the flow and the
 equivalence check of the instance on one core.
 
