@@ -56,11 +56,11 @@ Missed targets and missing features
   control of ``tdm_search_rotate``, ``tdm_llr_metric``, the sort network of ``tdm_llr_soft`` and
   ``tdm_llr_bank`` hold no multiplier and are not laid out. ``search_rotate_lane`` has 37,339
   cells after synthesis and 43,033 after layout, where buffers and hold cells are added.
-* ``tdm_ingest`` was laid out again at ``c44942f`` (``make pnr-ingest``) and met every goal, with
-  52.5 ps of setup slack at the slow corner and 33.7 ps of hold slack at the fast corner, and the
-  routed netlist proved equal. Its worst setup path runs from the input ``job_data`` through 29
-  hold buffers (853 ps). The other instances were laid out at several commits, which the layout
-  document names, and ``make pnr`` has not run over every instance at one commit.
+* Layout at one commit: every instance of ``PNR_UNITS`` (22) was laid out from the RTL of
+  ``981ae34`` with ``make pnr-<unit> PNR_CORES=1``, four at a time, and read by
+  ``make pnr-report``, and every instance met every goal. The serial target ``make pnr`` itself
+  was not run. The channel buffer and the channel framing of tdm_ingest changed after that
+  commit, and the layout document gives the figures of ``ingest`` laid out again.
 * Gate level: the whole-design netlist of ``c44942f`` passes both cases of ``test_top_gate.py``
   through the plain testbench of ``make gate-top-sv``, and every LLR matches the model. The
   netlist runs without timing, and its RAM macros run on the models of the RTL build.
