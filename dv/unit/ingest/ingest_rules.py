@@ -330,7 +330,8 @@ class ChannelEntries:
     """Channel entries in the order that the PRB records name them, and the oldest live one.
 
     The unit takes an entry when a PRB opens, before its record leaves, so an entry can be live in
-    the unit and not yet known here. Such an entry is younger than every entry named by a record.
+    the unit and not yet known here. Such an entry is younger than every entry named by a record,
+    and it can turn erased when its PRB breaks, so its erased flag is final only with its record.
     """
 
     def __init__(self):
@@ -347,9 +348,9 @@ class ChannelEntries:
         self.held = [item for item in self.held if item["entry"] != record["chan_entry"]]
         live = record["seq"] not in self.stale
         self.held.append({"entry": record["chan_entry"], "seq": record["seq"], "prb": record["prb"],
-                          "live": live})
+                          "erased": record["erased"], "live": live})
         if live:
-            self.live_records.append((record["seq"], record["prb"], record["chan_entry"]))
+            self.live_records.append((record["seq"], record["prb"], record["chan_entry"], record["erased"]))
 
     def release(self, word):
         fields = unpack(CHAN_ENTRY_FIELDS, word)
@@ -368,8 +369,8 @@ class ChannelEntries:
         self.stale |= set(started_seqs)
 
     def oldest(self):
-        """(seq, prb, entry) of the oldest live entry named by a record, or None."""
+        """(seq, prb, entry, erased) of the oldest live entry named by a record, or None."""
         for item in self.held:
             if item["live"]:
-                return item["seq"], item["prb"], item["entry"]
+                return item["seq"], item["prb"], item["entry"], item["erased"]
         return None

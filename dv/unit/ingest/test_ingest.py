@@ -76,6 +76,7 @@ class Env:
         self.cycle = 0
         self.oldest_checks = 0
         self.oldest_named = 0
+        self.oldest_erased = 0
         self.oldest_errors = []
         self.oldest_seen = []
         self.clear()
@@ -301,7 +302,7 @@ class Env:
             return
         expected, known, aborted = self.oldest_due
         fields = unpack(CHAN_OLDEST_FIELDS, int(self.dut.chan_oldest.value))
-        seen = (fields["seq"], fields["prb"], fields["entry"]) if fields["flag"] else None
+        seen = (fields["seq"], fields["prb"], fields["entry"], fields["erased"]) if fields["flag"] else None
         if not self.oldest_seen or self.oldest_seen[-1][1] != seen:
             self.oldest_seen.append((self.cycle, seen))
         self.oldest_checks += 1
@@ -311,27 +312,38 @@ class Env:
             self.oldest_mismatch(seen, None, "after an abort")
         elif expected is not None:
             self.oldest_named += 1
+            self.oldest_erased += expected[3]
             self.oldest_mismatch(seen, expected, "")
         elif seen is not None:
             if self.oldest_pending is not None and self.oldest_pending[0] == known:
-                self.oldest_mismatch(seen, self.oldest_pending[1], "before its record")
+                # The open PRB may break, so its erased flag may rise before the record leaves
+                shown = self.oldest_pending[1]
+                if seen[:3] == shown[:3] and seen[3] >= shown[3]:
+                    self.oldest_pending = (known, seen)
+                else:
+                    self.oldest_mismatch(seen, shown, "before its record")
             else:
                 self.oldest_pending = (known, seen)
                 self.check_pending_oldest()
 
     def check_pending_oldest(self):
-        """An entry shown before its record must be the one that the next live record names."""
+        """An entry shown before its record must be the one that the next live record names, and
+        shown erased only when that record is erased."""
         if self.oldest_pending is None:
             return
         index, seen = self.oldest_pending
         if index < len(self.entries.live_records):
             self.oldest_pending = None
-            self.oldest_mismatch(seen, self.entries.live_records[index], "ahead of its record")
+            expected = self.entries.live_records[index]
+            if seen[:3] == expected[:3] and seen[3] <= expected[3]:
+                return
+            self.oldest_mismatch(seen, expected, "ahead of its record")
 
     def oldest_mismatch(self, seen, expected, where):
         if seen == expected:
             return
-        message = f"cycle {self.cycle}: chan_oldest {seen} {where}, expected {expected} (seq, prb, entry)"
+        message = (f"cycle {self.cycle}: chan_oldest {seen} {where}, expected {expected} "
+                   f"(seq, prb, entry, erased)")
         if len(self.oldest_errors) < OLDEST_ERRORS_LOGGED:
             self.log.error(message)
         self.oldest_errors.append(message)
@@ -341,8 +353,8 @@ class Env:
         assert self.oldest_checks > 0, "chan_oldest never checked"
         assert not self.oldest_errors, (f"{len(self.oldest_errors)} chan_oldest mismatches, first: "
                                         f"{self.oldest_errors[0]}")
-        self.log.info("chan_oldest matched the model on %d cycles, %d of them naming a recorded entry",
-                      self.oldest_checks, self.oldest_named)
+        self.log.info("chan_oldest matched the model on %d cycles, %d of them naming a recorded entry, "
+                      "%d of those erased", self.oldest_checks, self.oldest_named, self.oldest_erased)
 
     def free_later(self, entry, seq, prb):
         if not self.auto_free:
@@ -692,12 +704,12 @@ async def wait_until(env, condition, what, limit=20000):
 
 
 def oldest_now(env):
-    """chan_oldest as last sampled, (seq, prb, entry) or None."""
+    """chan_oldest as last sampled, (seq, prb, entry, erased) or None."""
     return env.oldest_seen[-1][1] if env.oldest_seen else None
 
 
 def named(record):
-    return record["seq"], record["prb"], record["chan_entry"]
+    return record["seq"], record["prb"], record["chan_entry"], record["erased"]
 
 
 async def release_now(env, record, by_name):
