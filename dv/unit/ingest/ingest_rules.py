@@ -144,6 +144,7 @@ class PrbOutcome:
 class StreamResult:
     prbs: list = field(default_factory=list)
     errors: int = 0
+    events: int = 0
 
 
 def prb_beats(rng, job, prb, beats, first):
@@ -174,7 +175,9 @@ def apply_rules(jobs, beats, beats_per_prb):
     """Run one stream's beats through the framing rules of the interface document.
 
     jobs is the push order. Every job that this stream starts or completes appears in the result
-    with each of its PRBs exactly once, in order, erased where the rules say so.
+    with each of its PRBs exactly once, in order, erased where the rules say so. errors counts the
+    failed checks, and events the beats that fail at least one, which is the number of framing
+    events that the stream raises.
     """
     result = StreamResult()
     pending = list(jobs)
@@ -183,9 +186,15 @@ def apply_rules(jobs, beats, beats_per_prb):
     current = None
     current_words = []
     draining = False
+    beat_failed = False
 
     def emit(prb, words):
         result.prbs.append(PrbOutcome(job, prb, words))
+
+    def fail():
+        nonlocal beat_failed
+        result.errors += 1
+        beat_failed = True
 
     def end_if_done():
         nonlocal job
@@ -193,17 +202,21 @@ def apply_rules(jobs, beats, beats_per_prb):
             job = None
 
     for beat in beats:
+        # Count one event for the beat before
+        result.events += int(beat_failed)
+        beat_failed = False
+
         # Inside a PRB
         if current is not None:
             complete = len(current_words) + 1 == beats_per_prb
             if beat.sop:
-                result.errors += 1
+                fail()
                 emit(current, None)
                 expected = current + 1
                 current = None
                 end_if_done()
             elif beat.last != complete:
-                result.errors += 1
+                fail()
                 emit(current, None)
                 expected = current + 1
                 current = None
@@ -226,7 +239,7 @@ def apply_rules(jobs, beats, beats_per_prb):
             draining = False
 
         if not beat.sop:
-            result.errors += 1
+            fail()
             draining = True
             continue
 
@@ -234,7 +247,7 @@ def apply_rules(jobs, beats, beats_per_prb):
         # Any other start of job is a stray beat that erases the expected PRB, and the job goes on.
         startable = any(waiting.tag == beat.tag for waiting in pending)
         if beat.soj and job is not None:
-            result.errors += 1
+            fail()
             if not startable:
                 emit(expected, None)
                 expected += 1
@@ -247,16 +260,17 @@ def apply_rules(jobs, beats, beats_per_prb):
 
         if job is None:
             if not beat.soj:
-                result.errors += 1
+                fail()
                 draining = True
                 continue
             if not pending:
                 continue
             if beat.tag != pending[0].tag:
-                result.errors += 1
+                fail()
                 if not startable:
                     draining = True
                     continue
+                # Start each job ahead of the tagged one and erase all of it, then take the beat
                 while pending[0].tag != beat.tag:
                     job = pending.pop(0)
                     for prb in range(job.first_prb, job.last_prb + 1):
@@ -266,11 +280,11 @@ def apply_rules(jobs, beats, beats_per_prb):
 
         # PRB number
         if beat.prb < expected or beat.prb > job.last_prb:
-            result.errors += 1
+            fail()
             draining = True
             continue
         if beat.prb > expected:
-            result.errors += 1
+            fail()
             for prb in range(expected, beat.prb):
                 emit(prb, None)
         current = beat.prb
@@ -278,6 +292,7 @@ def apply_rules(jobs, beats, beats_per_prb):
         if beats_per_prb == 1:
             raise ValueError("a PRB has more than one beat")
 
+    result.events += int(beat_failed)
     return result
 
 

@@ -562,6 +562,8 @@ async def framing_case(dut, stream, kind, seed):
     ev_faulty = EV_FRAMING_CH if stream == "ch" else EV_FRAMING_RE
     ev_clean = EV_FRAMING_RE if stream == "ch" else EV_FRAMING_CH
     assert env.events[ev_faulty] > 0, "no framing event logged"
+    assert env.events[ev_faulty] == faulty.events, \
+        f"{env.events[ev_faulty]} framing events, the rules give {faulty.events}"
     assert env.events[ev_clean] == 0, "framing event on the clean stream"
     if kind in ERASED_BY_HAND:
         if stream == "ch":
@@ -1050,8 +1052,10 @@ async def test_random_faults(dut, seed):
     ch_result, re_result = await run_clean_jobs(env, jobs, ch_beats, re_beats)
     compare_records(env, ch_result)
     compare_tokens(env, re_result)
-    assert (env.events[EV_FRAMING_CH] > 0) == (ch_result.errors > 0), "channel framing events disagree"
-    assert (env.events[EV_FRAMING_RE] > 0) == (re_result.errors > 0), "RE framing events disagree"
+    assert env.events[EV_FRAMING_CH] == ch_result.events, \
+        f"{env.events[EV_FRAMING_CH]} channel framing events, the rules give {ch_result.events}"
+    assert env.events[EV_FRAMING_RE] == re_result.events, \
+        f"{env.events[EV_FRAMING_RE]} RE framing events, the rules give {re_result.events}"
     dut._log.info("seed %d: %d/%d channel PRBs erased, %d/%d RE PRBs erased, %d/%d events", seed,
                   sum(o.erased for o in ch_result.prbs), len(ch_result.prbs),
                   sum(o.erased for o in re_result.prbs), len(re_result.prbs),
