@@ -71,6 +71,7 @@ class Env:
         self.free_delay = (0, 20)
         self.free_by_name = False
         self.auto_free = True
+        self.free_after_res = False
         self.record_delay = 0
         self.seq_counter = 0
         self.cycle = 0
@@ -105,6 +106,9 @@ class Env:
         self.reader = None
         self.request_up = False
         self.free_queue = []
+        self.free_waiting = {}
+        self.prbs_sent = set()
+        self.record_cycles = []
         self.transfers = {}
         self.entries = ChannelEntries()
         self.oldest_due = None
@@ -176,6 +180,8 @@ class Env:
 
             # The front end returns no entry of an ended job, and tdm_qr stops reading one
             self.free_queue = [item for item in self.free_queue if item[2] not in self.ended]
+            self.free_waiting = {key: value for key, value in self.free_waiting.items()
+                                 if key[0] not in self.ended}
             self.records_to_read = [record for record in self.records_to_read
                                     if record["seq"] not in self.ended]
         dut.ctl_abort.value = int(self.abort_now)
@@ -261,6 +267,7 @@ class Env:
             record = unpack(PRB_INFO_FIELDS, transfers["prb"])
             record.update(unpack(JOB_FIELDS, record.pop("job")))
             self.records.append(record)
+            self.record_cycles.append(self.cycle)
             self.entries.record(record)
             self.check_pending_oldest()
             if record["seq"] in self.ended:
@@ -290,6 +297,8 @@ class Env:
             token = unpack(RE_FIELDS, transfers["re"])
             token.update(unpack(JOB_FIELDS, token.pop("job")))
             self.tokens.append(token)
+            if token["last_of_prb"]:
+                self.prb_sent(token["seq"], token["prb"])
             if token["last_of_job"]:
                 self.records_due.append((self.cycle + self.record_delay, token["seq"]))
                 self.records_due.sort()
@@ -359,6 +368,13 @@ class Env:
     def free_later(self, entry, seq, prb):
         if not self.auto_free:
             return
+
+        # Hold the entry until the PRB's REs have left, as the front end releases it
+        if self.free_after_res:
+            if (seq, prb) not in self.prbs_sent:
+                self.free_waiting[(seq, prb)] = entry
+                return
+            self.prbs_sent.discard((seq, prb))
         low, high = self.free_delay
         if self.free_by_name:
             # Release by name, as tdm_chan_free_t packs it, with the entry field zero
@@ -366,12 +382,20 @@ class Env:
         self.free_queue.append((self.cycle + self.rng.randint(low, high), entry, seq))
         self.free_queue.sort(key=lambda item: item[0])
 
+    def prb_sent(self, seq, prb):
+        """The last RE of a PRB has left, so its channel entry can go back."""
+        self.prbs_sent.add((seq, prb))
+        if (seq, prb) in self.free_waiting:
+            entry = self.free_waiting.pop((seq, prb))
+            self.free_later(entry, seq, prb)
+
     async def wait_idle(self, expected_tokens, expected_records, limit=TIMEOUT_CYCLES):
         """Wait for the expected output counts and for busy to fall."""
         for _ in range(limit):
             await RisingEdge(self.dut.clk)
             if (len(self.tokens) >= expected_tokens and len(self.records) >= expected_records
                     and self.reader is None and not self.records_to_read and not self.free_queue
+                    and not self.free_waiting
                     and self.ch_src.idle() and self.re_src.idle()):
                 await ClockCycles(self.dut.clk, 20)
                 if not int(self.dut.busy.value):
@@ -415,7 +439,7 @@ def compare_tokens(env, result, offset=0, ignore_erased=frozenset()):
                                          f"{token[key]:#x}, expected {value:#x}")
 
 
-async def run_clean_jobs(env, jobs, ch_beats, re_beats):
+async def run_clean_jobs(env, jobs, ch_beats, re_beats, limit=TIMEOUT_CYCLES):
     """Send both streams and wait for the outputs."""
     for job in jobs:
         env.push(job)
@@ -423,7 +447,7 @@ async def run_clean_jobs(env, jobs, ch_beats, re_beats):
     re_result = apply_rules(jobs, re_beats, PRB_BEATS_RE)
     cocotb.start_soon(env.send(env.ch_src, ch_beats))
     cocotb.start_soon(env.send(env.re_src, re_beats))
-    await env.wait_idle(len(re_result.prbs) * RE_PER_PRB, len(ch_result.prbs))
+    await env.wait_idle(len(re_result.prbs) * RE_PER_PRB, len(ch_result.prbs), limit)
     return ch_result, re_result
 
 
@@ -592,6 +616,121 @@ async def test_framing_channel(dut, kind):
 async def test_framing_re(dut, kind):
     """A framing fault on the RE stream (DR-06, DR-07, review case 3)."""
     await framing_case(dut, "re", kind, 200 + FAULTS.index(kind))
+
+
+def skip_streams(rng, jobs):
+    """Both streams of jobs before, skipped and after, with the channel stream leaving out the
+    skipped job and the RE stream sending every job whole."""
+    before, skipped, after = jobs
+    ch_beats = job_beats(rng, before, CH_BEATS) + job_beats(rng, after, CH_BEATS)
+    re_beats = [beat for job in jobs for beat in job_beats(rng, job, PRB_BEATS_RE)]
+    return ch_beats, re_beats
+
+
+SKIP_PRBS = 24
+SKIP_IDLE_CYCLES = 60_000
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+@cocotb.parametrize(release=["bench", "after_res"])
+async def test_skip_long_job(dut, release):
+    """The channel stream skips a queued job of 24 PRBs, three times the channel entries, while the
+    RE stream sends it whole. With after_res releases, the front end returns each entry only after
+    the REs of its PRB have left, so the fill of the skipped job can go on only while its REs run."""
+    env = await make_env(dut, 400 + ["bench", "after_res"].index(release))
+    env.free_after_res = release == "after_res"
+    env.re_ready_rate = 0.9
+    rng = random.Random(401)
+    jobs = [env.new_job(0x30, 2, 2), env.new_job(0x31, 40, SKIP_PRBS), env.new_job(0x32, 200, 3)]
+    skipped = jobs[1]
+    ch_beats, re_beats = skip_streams(rng, jobs)
+    dut._log.info("%s releases: channel stream skips job %#x of %d PRBs", release, skipped.tag, SKIP_PRBS)
+    ch_result, re_result = await run_clean_jobs(env, jobs, ch_beats, re_beats, SKIP_IDLE_CYCLES)
+
+    compare_records(env, ch_result)
+    compare_tokens(env, re_result)
+    skipped_records = [record for record in env.records if record["seq"] == skipped.seq]
+    assert len(skipped_records) == SKIP_PRBS and all(record["erased"] for record in skipped_records), \
+        "skipped job did not leave as erased records of all its PRBs"
+    assert env.events[EV_FRAMING_CH] == ch_result.events, \
+        f"{env.events[EV_FRAMING_CH]} channel framing events, the rules give {ch_result.events}"
+    assert env.events[EV_FRAMING_RE] == re_result.events, \
+        f"{env.events[EV_FRAMING_RE]} RE framing events, the rules give {re_result.events}"
+    assert ch_result.events == 1 and re_result.events == 0
+    assert env.event_infos[EV_FRAMING_CH][0] == (jobs[2].tag << 9 | jobs[2].first_prb), \
+        "framing event does not name the beat of the later job"
+    cycles = [cycle for cycle, record in zip(env.record_cycles, env.records) if record["seq"] == skipped.seq]
+    dut._log.info("%d records and %d tokens match the rules, one framing event, skipped job's records "
+                  "from cycle %d to %d", len(env.records), len(env.tokens), cycles[0], cycles[-1])
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_skip_long_job_abort(dut):
+    """An abort while the erased PRBs of a skipped 24-PRB job are being filled. The kept start of
+    the later job starts that job after the abort, and every started job closes once."""
+    env = await make_env(dut, 410)
+    env.free_after_res = True
+    env.re_ready_rate = 0.9
+    rng = random.Random(411)
+    jobs = [env.new_job(0x38, 2, 1), env.new_job(0x39, 40, SKIP_PRBS), env.new_job(0x3A, 200, 2)]
+    before, skipped, after = jobs
+    live = env.new_job(0x3B, 100, 1)
+    for job in jobs:
+        env.push(job)
+    after_ch = job_beats(rng, after, CH_BEATS)
+    after_re = job_beats(rng, after, PRB_BEATS_RE)
+    ch_beats = job_beats(rng, before, CH_BEATS) + after_ch
+    re_beats = job_beats(rng, before, PRB_BEATS_RE) + job_beats(rng, skipped, PRB_BEATS_RE) + after_re
+    cocotb.start_soon(env.send(env.ch_src, ch_beats))
+    cocotb.start_soon(env.send(env.re_src, re_beats))
+
+    # Abort once a third of the skipped job's records have left
+    def skipped_records():
+        return [record for record in env.records if record["seq"] == skipped.seq]
+
+    await wait_until(env, lambda: len(skipped_records()) >= SKIP_PRBS // 3, "a third of the skipped records",
+                     limit=SKIP_IDLE_CYCLES)
+    at_abort = len(skipped_records())
+    assert at_abort < SKIP_PRBS, "the skipped job was filled before the abort"
+    assert skipped in env.started and after not in env.started, "jobs started other than the skipped one"
+    env.abort_now = True
+    await ClockCycles(dut.clk, 2)
+    start = len(env.tokens)
+    dut._log.info("abort with %d of %d skipped records out, ended jobs %s", at_abort, SKIP_PRBS,
+                  sorted(env.ended))
+    assert skipped.seq in env.ended, "skipped job not ended by the abort"
+
+    # Run the later job from its kept beat on both streams, then a fresh job
+    for _ in range(TIMEOUT_CYCLES):
+        await RisingEdge(dut.clk)
+        if len(tokens_of(env, after.seq, start)) >= after.prb_count * RE_PER_PRB and not env.ended:
+            break
+    await finish_with_live_job(env, rng, live, start)
+
+    # Check the skipped job's erased records, cut short by the abort, and its closing token
+    records = skipped_records()
+    assert at_abort <= len(records) <= at_abort + 2 and len(records) < SKIP_PRBS, \
+        f"{len(records)} skipped records, {at_abort} out at the abort"
+    for index, record in enumerate(records):
+        assert record["prb"] == skipped.first_prb + index and record["erased"], \
+            f"skipped record {index}: PRB {record['prb']} erased {record['erased']}"
+    counts = closing_counts(env, [before, skipped, after])
+    assert counts == {before.tag: 1, skipped.tag: 1, after.tag: 1}, f"closing tokens per job: {counts}"
+    check_ended_job(tokens_of(env, skipped.seq), skipped, True)
+
+    # Check the later job and the framing events against the rules
+    view = type("View", (), {})()
+    view.tokens = tokens_of(env, after.seq, start)
+    compare_tokens(view, apply_rules([after], after_re, PRB_BEATS_RE))
+    view.records = [record for record in env.records if record["seq"] == after.seq]
+    view.read_words = [item for item in env.read_words if item[0] == after.seq]
+    compare_records(view, apply_rules([after], after_ch, CH_BEATS))
+    events = apply_rules(jobs, ch_beats, CH_BEATS).events
+    assert env.events[EV_FRAMING_CH] == events, \
+        f"{env.events[EV_FRAMING_CH]} channel framing events, the rules give {events}"
+    assert env.events[EV_FRAMING_RE] == 0, f"{env.events[EV_FRAMING_RE]} RE framing events"
+    dut._log.info("skipped job: %d erased records and one closing token, later job bit-exact after the abort",
+                  len(records))
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
