@@ -618,11 +618,10 @@ async def test_framing_re(dut, kind):
     await framing_case(dut, "re", kind, 200 + FAULTS.index(kind))
 
 
-def skip_streams(rng, jobs):
-    """Both streams of jobs before, skipped and after, with the channel stream leaving out the
-    skipped job and the RE stream sending every job whole."""
-    before, skipped, after = jobs
-    ch_beats = job_beats(rng, before, CH_BEATS) + job_beats(rng, after, CH_BEATS)
+def skip_streams(rng, jobs, skipped):
+    """Both streams of the jobs, with the channel stream leaving out the skipped ones and the RE
+    stream sending every job whole."""
+    ch_beats = [beat for job in jobs if job not in skipped for beat in job_beats(rng, job, CH_BEATS)]
     re_beats = [beat for job in jobs for beat in job_beats(rng, job, PRB_BEATS_RE)]
     return ch_beats, re_beats
 
@@ -643,7 +642,7 @@ async def test_skip_long_job(dut, release):
     rng = random.Random(401)
     jobs = [env.new_job(0x30, 2, 2), env.new_job(0x31, 40, SKIP_PRBS), env.new_job(0x32, 200, 3)]
     skipped = jobs[1]
-    ch_beats, re_beats = skip_streams(rng, jobs)
+    ch_beats, re_beats = skip_streams(rng, jobs, [skipped])
     dut._log.info("%s releases: channel stream skips job %#x of %d PRBs", release, skipped.tag, SKIP_PRBS)
     ch_result, re_result = await run_clean_jobs(env, jobs, ch_beats, re_beats, SKIP_IDLE_CYCLES)
 
@@ -662,6 +661,34 @@ async def test_skip_long_job(dut, release):
     cycles = [cycle for cycle, record in zip(env.record_cycles, env.records) if record["seq"] == skipped.seq]
     dut._log.info("%d records and %d tokens match the rules, one framing event, skipped job's records "
                   "from cycle %d to %d", len(env.records), len(env.tokens), cycles[0], cycles[-1])
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_skip_long_job_two(dut):
+    """One start-of-job beat skips two queued jobs of 10 and 24 PRBs, with channel entries returned
+    only after their PRBs' REs. Both jobs start and fill in turn, and the beat raises one event."""
+    env = await make_env(dut, 405)
+    env.free_after_res = True
+    env.re_ready_rate = 0.9
+    rng = random.Random(406)
+    jobs = [env.new_job(0x34, 2, 1), env.new_job(0x35, 60, 10), env.new_job(0x36, 80, SKIP_PRBS),
+            env.new_job(0x37, 200, 2)]
+    skipped = jobs[1:3]
+    ch_beats, re_beats = skip_streams(rng, jobs, skipped)
+    ch_result, re_result = await run_clean_jobs(env, jobs, ch_beats, re_beats, SKIP_IDLE_CYCLES)
+
+    compare_records(env, ch_result)
+    compare_tokens(env, re_result)
+    for job in skipped:
+        records = [record for record in env.records if record["seq"] == job.seq]
+        assert len(records) == job.prb_count and all(record["erased"] for record in records), \
+            f"skipped job {job.tag:#x} did not leave as erased records of all its PRBs"
+    assert env.events[EV_FRAMING_CH] == ch_result.events == 1, \
+        f"{env.events[EV_FRAMING_CH]} channel framing events, the rules give {ch_result.events}"
+    assert env.events[EV_FRAMING_RE] == re_result.events == 0, \
+        f"{env.events[EV_FRAMING_RE]} RE framing events, the rules give {re_result.events}"
+    dut._log.info("%d records and %d tokens match the rules, one framing event for two skipped jobs",
+                  len(env.records), len(env.tokens))
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
