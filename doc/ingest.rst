@@ -217,5 +217,9 @@ rules in the interface document.
        with exactly one ``last_of_job`` token per started job
    * - ``ingest_oldest``
      - channel entries released out of allocation order and an abort with entries held, with
-       ``chan_oldest`` compared in every cycle of every ingest test against the entries that the
-       PRB records name
+       ``chan_oldest`` and its erased flag compared in every cycle of every ingest test against the
+       entries that the PRB records name
+   * - ``ingest_skip``
+     - a skipped queued job of 24 PRBs, two skipped jobs of 10 and 24 PRBs on one beat, and an
+       abort during the fill of the skipped job, with channel entries returned only after each
+       PRB's REs (H-5)

@@ -101,6 +101,9 @@ Weaknesses found by review or probes
 * The loader's rules for an entry of an ended job act only when its header names the oldest
   live channel entry, which never belongs to an ended job in the block, so only the front-end
   unit tests, which drive ``ended`` directly, reach them.
+* The ingest bench returns channel entries at once or only after each PRB's REs have left,
+  not by the loader's own rule, so a deadlock that needs the loader's timing would show only in
+  the top-level tests of a skipped job.
 * Of the ingest tests, only ``ingest_abort.test_abort_seq_reused`` and
   ``ingest_oldest.test_oldest_abort_held`` hold channel entries at an abort, so only these would
   show an entry of an ended job given as live. The front-end benches keep an ended job's channel

@@ -561,7 +561,9 @@ from an independent implementation.
        jobs, aborts under backpressure, with a flush, when idle, in an erased range and
        twice, and a reset in mid-traffic with a beat taken in the first cycle after it
    * - ``ingest_random``
-     - random framing faults on both streams at once against the framing rules
+     - random framing faults on both streams at once against the framing rules. Here and in
+       ``ingest_framing_*`` the number of framing events must equal the model's count of
+       faulty beats
    * - ``ingest_abort``
      - two aborts a few cycles apart, an abort after a job's closing token, an unstarted
        erased range behind another job's data, and a job that reuses the sequence number
@@ -569,8 +571,14 @@ from an independent implementation.
    * - ``ingest_oldest``
      - channel entries released out of allocation order, by name and by index, with freed
        indices taken again by a later job, and an abort with entries held and one PRB open.
-       Every ingest test also compares ``chan_oldest`` in every cycle with a model of the
-       channel entries that the PRB records name, and no entry of an ended job may be shown
+       Every ingest test also compares ``chan_oldest``, its erased flag included, in every cycle
+       with a model of the channel entries that the PRB records name, and no entry of an ended
+       job may be shown
+   * - ``ingest_skip``
+     - a channel stream that skips a queued job of 24 PRBs while the RE stream sends it, with
+       channel entries returned at once and only after each PRB's REs, one beat that skips two
+       queued jobs of 10 and 24 PRBs, and an abort while the skipped job's erased PRBs are
+       filled. Records, tokens and the single framing event must match the rules model
    * - ``qr``
      - ``tdm_qr`` against the model's QR on every layer count with random grants and
        stalls, corner channels, the cycles per PRB, erased PRBs and channel parity, ended
