@@ -93,8 +93,8 @@ and no case analysis.
 Results
 -------
 
-The current figures are those of the run at commit ``c44942f`` in the section below. The earlier runs are
-kept because the failing paths are analysed on them.
+The current figures are those of the run at commit ``81f3333`` in the section "Run at commit 81f3333"
+below. The earlier runs are kept because the failing paths are analysed on them.
 
 The figures below were measured by ``make synth`` on ``tdm_top`` at commit ``a386e0f``, after every
 unit was pipelined for the clock. Synthesis took 43 minutes (2,116 s of processor time on 4 threads) on a
@@ -175,7 +175,7 @@ The known-issues list records the miss with these figures.
 Run at commit c44942f
 ~~~~~~~~~~~~~~~~~~~~~
 
-The current figures were measured by ``make synth JOBS=1 SYNTH_THREADS=3`` at commit ``c44942f``. Against
+The figures below were measured by ``make synth JOBS=1 SYNTH_THREADS=3`` at commit ``c44942f``. Against
 commit ``f0ed718``, the run adds the kept projection copies of the QR column, a copy of the distance for
 each mantissa part of the LLR gain lane, the regularization module of the LLR lane, the three-pass redo
 write of ``tdm_lll``, the state header rules with the release of channel entries by name, the order of the
@@ -329,6 +329,163 @@ Against ``f0ed718`` (worst setup slack -496.9 ps, 12.4 ps by the layout estimate
 -496.9 ps to -294.5 ps on the same reciprocal registers, ``tdm_ctl`` and ``tdm_ingest`` dropped below zero
 on paths whose RTL did not change (from 29.9 ps and 86.8 ps), and the design grew by 32,143 cells and
 3,415.7 um2.
+
+Run at commit 81f3333
+~~~~~~~~~~~~~~~~~~~~~
+
+The current figures were measured by ``make synth JOBS=1 SYNTH_THREADS=3`` at commit ``81f3333``. Against
+commit ``c44942f``, the run adds the erased bit of each channel buffer entry and of the oldest live entry,
+the start of a skipped job at once in the channel framing of ``tdm_ingest``, and the erase by the channel
+entry's erased bit and the flags of a repaired recompute request in the search loader. The run took 12
+minutes (730 s of synthesis after the lint) on a shared machine (load between 5 and 7 on 8 cores). The results
+report gives 1,272 s of processor time on 3 threads and a peak of 9,421 MB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 18 20 18
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Worst setup slack (ps)
+     - By the layout estimate (ps)
+     - Levels on the worst path
+   * - ``tdm_ctl``
+     - 21,637
+     - 3,084.7
+     - 64.3
+     - 12.5 or more
+     - 17
+   * - ``tdm_ingest``
+     - 30,588
+     - 8,513.7
+     - -36.8
+     - 12.5 or more
+     - 21
+   * - ``tdm_qr``
+     - 246,817
+     - 36,228.6
+     - -326.4
+     - 12.5 or more
+     - 35
+   * - ``tdm_lll``
+     - 330,405
+     - 45,364.3
+     - -213.3
+     - 11.9
+     - 25
+   * - ``tdm_state_buf``
+     - 3,189
+     - 3,819.7
+     - 252.0
+     - 12.5 or more
+     - 24
+   * - ``tdm_search``
+     - 1,911,284
+     - 376,047.1
+     - -233.0
+     - 1.3
+     - 27
+   * - ``tdm_llr``
+     - 492,613
+     - 71,289.2
+     - -233.9
+     - 12.5 or more
+     - 29
+   * - ``tdm_out``
+     - 7,327
+     - 1,130.7
+     - -84.8
+     - 12.5 or more
+     - 23
+   * - ``tdm_top``
+     - 3,043,904
+     - 545,484.2
+     - -326.4
+     - 1.3
+     - 35
+
+Against ``c44942f``, the worst setup slack fell by 31.9 ps and the layout estimate by 24.9 ps, the worst
+path moved from the search centre to the QR row update, whose RTL did not change, and the design lost
+23,635 cells and 2,903.1 um2.
+
+The whole design has 649,900 registers and a total negative slack of -899,223 ps. The area includes the
+same 69 macros as at ``c44942f``. The synthesis lint found no latch, no combinational loop and no undriven
+or multiply driven net, and the netlist holds no latch cell. All 2,000 worst endpoints fail static timing,
+from -326.4 ps down to -106.0 ps.
+
+The table below gives the worst static path of each unit, by the endpoints inside its instance, and its
+slack if each cell that drives 12 or more loads took 60 ps, as in the section "Failing paths".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 30 10 16
+
+   * - Unit
+     - From
+     - To
+     - Slack (ps)
+     - Buffered (ps)
+   * - ``tdm_ctl``
+     - input ``s_axil_araddr``
+     - ``u_axil.r_data``
+     - 64.3
+     - 222.9
+   * - ``tdm_ingest``
+     - ``u_jobs.read_ptr``
+     - ``u_jobs.count``
+     - -36.8
+     - 405.8
+   * - ``tdm_qr``
+     - ``u_column`` row ``unit_update``
+     - ``u_column`` row ``update_part``
+     - -326.4
+     - -136.9
+   * - ``tdm_lll``
+     - ``u_core.u_sr`` lane ``row_ti_im``
+     - ``u_core.u_sr`` lane ``ip_ri``
+     - -213.3
+     - 227.7
+   * - ``tdm_state_buf``
+     - ``u_search.u_fe.u_loader.consumer``
+     - ``copy_word``
+     - 252.0
+     - 326.6
+   * - ``tdm_search``
+     - ``u_expand.diag_1`` (stage 5)
+     - ``u_expand.rx_high``
+     - -233.0
+     - 68.0
+   * - ``tdm_llr``
+     - ``u_error.ucr_7`` (lane 0, error row 1)
+     - ``u_error.rp_8`` (error row 0)
+     - -233.9
+     - -33.7
+   * - ``tdm_out``
+     - ``cur_first_of_job``
+     - ``out_record``
+     - -84.8
+     - 381.3
+
+The paths of ``tdm_ingest`` and ``tdm_out`` start at a register that drives 70 and 81 loads, and with its
+inverter these nets take 563 ps and 586 ps of the path. Neither path lies in RTL that changed after
+``c44942f``, and ``tdm_out`` met the clock there with 65.0 ps. The path of ``tdm_qr`` still misses by
+136.9 ps with its nets of 33 and 57 loads buffered. It holds 35 levels, because synthesis built the sum of
+the update partial products as a chain of majority cells. At ``c44942f`` the worst path of ``tdm_qr``,
+into the dot products, met the clock with its nets buffered (16.6 ps). The path of ``tdm_llr`` also misses
+with its nets buffered, as at ``c44942f``. The worst failing groups are the ``unit_update`` operand into the update
+products of the QR rows (171 endpoints, down to -326.4 ps), the ``column`` and ``unit_dot`` operands into
+the dot products of the QR rows (-275.2 ps and -207.8 ps, 238 endpoints), the error rows of lane 0 of
+``tdm_llr`` (-233.9 ps), the diagonal operand and the reciprocal mantissa of the search stages into the
+enumerator and centre products (-233.0 ps and -226.4 ps), the list head of ``tdm_qr`` into the factor of
+its loader (12 endpoints, -221.3 ps) and the ``T^-1`` row and ``mu`` operands of the LLL size reduction
+(-213.3 ps and -208.2 ps).
+
+The report of the layout estimate holds the four latest paths between registers of the whole design. Two
+lie in the front-end rotation of ``tdm_search``, from ``u_fe.u_rotate`` lane 0 ``y_1`` to lane 1
+``part_2`` (1.3 ps and 7.7 ps), and two in the rotation lanes of ``tdm_lll``, from ``ga_re`` to
+``rp_low`` (11.9 ps and 12.6 ps). Every path of the other units has at least 12.5 ps to spare by the
+estimate, but their own worst figure is not reported.
 
 Reading the figures
 ~~~~~~~~~~~~~~~~~~~
