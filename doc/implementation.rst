@@ -941,11 +941,11 @@ The unit netlists were synthesized from the RTL of commit ``0ef57ba``, which hol
 the LLR gain and not the gain lanes that replaced them, so the LLR row says nothing about the new lanes.
 Every other case of the four unit tests was not run on a netlist.
 
-The whole design was synthesized by ``make synth`` at commit ``c44942f`` (see the results above). The runs
-below take that netlist with the testbench, case writer and script of commit ``1de0b33`` and one simulator
-thread, on a machine shared with other runs (load about 7 on 8 cores). The fakeram macros run on the macro
-models of the RTL build, and the cells run without timing. Memory is the sum over the simulator's
-processes of each one's share of its pages, read every 2 s.
+The whole design was synthesized by ``make synth`` at commit ``81f3333`` (see the results above). The runs
+below take that netlist with the testbench, case writer and script of the same commit and one simulator
+thread, on a machine shared with other runs (load between 3 and 7 on 8 cores). The fakeram macros run on
+the macro models of the RTL build, and the cells run without timing. Memory is the sum over the
+simulator's processes of each one's share of its pages, read every 2 s.
 
 .. list-table::
    :header-rows: 1
@@ -960,32 +960,36 @@ processes of each one's share of its pages, read every 2 s.
      - passes. All 1,296 LLR beats (432 REs) equal the model, and so do the completion record and the
        idle status at the end.
      - 4,562
-     - 22 s, 105 s, 55.0 cycles a second
+     - 38 s, 130 s, 49.6 cycles a second
      - 6.0 GB
    * - ``make gate-top-sv GATE_TOP_CASE=layers``
      - passes. All 864 LLR beats of the three jobs equal the model, and so do the three records.
      - 6,706
-     - 22 s, 224 s, 33.2 cycles a second
-     - 6.8 GB
+     - 25 s, 222 s, 34.0 cycles a second
+     - 6.1 GB
    * - the testbench on a copy of the short case in which one bit of LLR beat 700 is flipped
      - fails at that beat, as it must. The netlist gives the beat that the model gives.
      - 3,301
-     - 23 s, 101 s, 42.3 cycles a second
+     - 23 s, 98 s, 44.0 cycles a second
      - 6.0 GB
-   * - ``make gate-top-reset`` (at commit ``56323dd``)
+   * - ``make gate-top-reset``
      - passes. Every control output is known on all 64 cycles after reset, ``ID`` reads ``0x54444D01``
        and ``STATUS`` reads idle.
      - 64 after 8 of reset, then two reads
-     - 21 s in all
-     - 4.1 GB in its largest process
+     - 23 s in all
+     - 4.0 GB in its largest process
 
-So the LLRs of the whole-design netlist have been compared with the model on both cases of
-``test_top_gate.py``, and every one matched. ``make gate-top``, which runs the same short case through
-cocotb, was not run on this netlist. On the netlist of commit ``f0ed718`` it did not complete, because the
-simulator builds the netlist with the access that cocotb needs in 19.6 GB of the machine's 24 GB and then
-ran at 0.3 cycles a second, so the test would have taken about 4 hours. The reset check of that netlist
-passed in 17 s and 3.9 GB. The same check on the RTL build passes too, and it fails on a copy of the RTL in
-which the read response flag of ``tdm_ctl`` is left out of reset, which shows that it can see an unknown
-output.
+So the LLRs of the whole-design netlist, with the erased bit of the channel entries and the start of a
+skipped job, have been compared with the model on both cases of ``test_top_gate.py``, and every one
+matched. Neither case erases or recomputes a PRB or skips a job, so that logic is in the netlist but is
+not exercised by these runs. The netlist of ``c44942f`` passed the same runs with the testbench of commit
+``1de0b33`` (the reset check with that of ``56323dd``), at 55.0 and 33.2 cycles a second.
+
+``make gate-top``, which runs the same short case through cocotb, was not run on either netlist. On the
+netlist of commit ``f0ed718`` it did not complete, because the simulator builds the netlist with the access
+that cocotb needs in 19.6 GB of the machine's 24 GB and then ran at 0.3 cycles a second, so the test would
+have taken about 4 hours. The reset check of that netlist passed in 17 s and 3.9 GB. The same check on the
+RTL build passes too, and it fails on a copy of the RTL in which the read response flag of ``tdm_ctl`` is
+left out of reset, which shows that it can see an unknown output.
 
 .. include:: layout.rst
