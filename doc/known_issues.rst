@@ -38,16 +38,18 @@ Missed targets and missing features
 -----------------------------------
 
 * Clock: static timing before layout misses 600 MHz at the ASAP7 slow corner in every
-  ``make synth`` run of the whole design. At commit ``c44942f``, which holds every RTL change of
-  the release work, the worst setup slack is -294.5 ps, in the reciprocal mantissa of the search
-  centre products (``u_centre.rcp`` to ``centre_low``), and the layout estimate of synthesis meets
-  the clock with 26.2 ps to spare. The run at ``f0ed718`` gave -496.9 ps and 12.4 ps. Six of the
-  eight units miss by static timing: tdm_search -294.5 ps, tdm_qr -276.4 ps, tdm_lll -199.3 ps,
-  tdm_llr -166.2 ps, tdm_ctl -56.5 ps and tdm_ingest -18.7 ps. tdm_ctl and tdm_ingest miss on
-  paths whose RTL did not change, through nets of 22 to 86 loads. With every cell of 12 or more
-  loads taken as 60 ps, the worst paths of tdm_search (-9.6 ps) and tdm_llr (-29.1 ps) still
-  miss, so they do not fail by fan-out alone. The implementation document gives the per-unit
-  figures. Later changes of the search loader are not in that run.
+  ``make synth`` run of the whole design. At commit ``81f3333``, which holds the erased state of
+  the channel entries, the start of a skipped job and the search loader changes, the worst setup
+  slack is -326.4 ps, in the update products of the QR rows (``unit_update`` to ``update_part``),
+  and the layout estimate of synthesis meets the clock with 1.3 ps to spare. The run at
+  ``c44942f`` gave -294.5 ps and 26.2 ps, and the worst path moved although the RTL of the QR
+  rows did not change. Six of the eight units miss by static timing: tdm_qr -326.4 ps, tdm_llr
+  -233.9 ps, tdm_search -233.0 ps, tdm_lll -213.3 ps, tdm_out -84.8 ps and tdm_ingest -36.8 ps.
+  tdm_out and tdm_ingest miss on paths whose RTL did not change, from registers of 81 and 70
+  loads. With every cell of 12 or more loads taken as 60 ps, the worst paths of tdm_qr
+  (-136.9 ps) and tdm_llr (-33.7 ps) still miss, so they do not fail by fan-out alone. The
+  laid-out instances that hold these paths (``qr_column_row``, ``llr_error``) meet the clock.
+  The implementation document gives the per-unit figures.
 * Layout: every part that holds a multiplier is laid out, by one lane or row, or at 2 of 8
   lanes. The lanes are timed alone against the port budgets of the constraints, so the signals
   that drive several lanes (the QR projection, the LLL coefficients, the received vector of the
@@ -61,14 +63,15 @@ Missed targets and missing features
   ``make pnr-report``, and every instance met every goal. The serial target ``make pnr`` itself
   was not run. The channel buffer and the channel framing of tdm_ingest changed after that
   commit, and the layout document gives the figures of ``ingest`` laid out again.
-* Gate level: the whole-design netlist of ``c44942f`` passes both cases of ``test_top_gate.py``
-  through the plain testbench of ``make gate-top-sv``, and every LLR matches the model. The
-  netlist runs without timing, and its RAM macros run on the models of the RTL build.
-  ``make gate-top``, which runs the same case through cocotb, has not completed on any netlist,
-  because the simulator needs 19.6 GB to build the netlist with cocotb access. The unit netlists
-  of ``make gate-units`` were synthesized from the RTL before the LLR gain lanes, the QR column
-  update and the lane modules, and each ran a subset of its cases. Later changes of the channel
-  buffer, the framing of a skipped job and the search loader are not in that netlist.
+* Gate level: the whole-design netlist of ``81f3333`` passes both cases of ``test_top_gate.py``
+  through the plain testbench of ``make gate-top-sv``, and every LLR matches the model. It also
+  passes ``make gate-top-reset``. Neither case erases or recomputes a PRB or skips a job, so the
+  changes of the channel buffer, the framing and the search loader are in the netlist but are
+  not exercised there. The netlist runs without timing, and its RAM macros run on the models of
+  the RTL build. ``make gate-top``, which runs the same case through cocotb, has not completed
+  on any netlist, because the simulator needs 19.6 GB to build the netlist with cocotb access.
+  The unit netlists of ``make gate-units`` were synthesized from the RTL before the LLR gain
+  lanes, the QR column update and the lane modules, and each ran a subset of its cases.
 * Accuracy: ``make accuracy`` at 48,000 vectors per point (commit ``b4b1241``) misses no point,
   but neither detector erred at any of the six points, so the ratio is not resolved anywhere.
   The model document gives the bounds.

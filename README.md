@@ -58,12 +58,12 @@ known-issues list gives every miss with its reason.
 | line and branch coverage of the RTL | 98.6 % and 98.6 %, every cover point hit, every test but the listed ones passing under Verilator | 90 % | `make coverage` | `31e82b3` |
 | mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved equivalent, none waived) | 30, at most 2 waived | `make mutants` | `31e82b3` |
 | formal proofs | 15 of 15 pass: 11 unbounded proofs, 2 bounded proofs and 2 cover runs | every proof passes | `make formal` | `31e82b3` |
-| clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -294.5 ps by static timing, met with 26.2 ps to spare by the layout estimate of synthesis | 1.667 ns | `make synth` | `c44942f` |
+| clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -326.4 ps by static timing, met with 1.3 ps to spare by the layout estimate of synthesis | 1.667 ns | `make synth` | `81f3333` |
 | layout of the 22 unit, sub-unit, lane and row instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 44.4 ps, worst hold slack 9.3 ps, every routed netlist proved equal to its RTL, all 22 at one commit | no negative slack, 0, 0, proved | `make pnr-<unit>` for each instance, then `make pnr-report` | `981ae34` (layout script of `9de89fd`) |
 | synthesized unit netlists of `tdm_out`, `tdm_ctl`, `tdm_ingest`, `tdm_state_buf`: unit test, and reset from unknown values | pass: 8, 11, 2 and 5 cases, every control output known after reset | pass | `make pnr-gate` | `981ae34` |
 | synthesized unit netlists of `tdm_qr`, `tdm_lll`, `tdm_llr` and the search pipeline: a subset of each unit test | pass | pass | `make gate-units` | `e5ede73` (RTL of `0ef57ba`) |
-| whole-design netlist: reset from unknown values | every control output known, `ID` and `STATUS` read correctly | pass | `make gate-top-reset` | `56323dd` (netlist of `c44942f`) |
-| whole-design netlist: short top-level test against the model, plain testbench | pass: 4,562 cycles, all 1,296 LLR beats, the completion record and the idle status equal to the model, 105 s (22 s build) at 55.0 cycles a second, 6.0 GB. The case of 2, 5 and 8 layers passes too (864 beats) | pass within 2 hours | `make gate-top-sv` | `1de0b33` (netlist of `c44942f`) |
+| whole-design netlist: reset from unknown values | every control output known, `ID` and `STATUS` read correctly | pass | `make gate-top-reset` | `81f3333` |
+| whole-design netlist: short top-level test against the model, plain testbench | pass: 4,562 cycles, all 1,296 LLR beats, the completion record and the idle status equal to the model, 130 s (38 s build) at 49.6 cycles a second, 6.0 GB. The case of 2, 5 and 8 layers passes too (6,706 cycles, 864 beats) | pass within 2 hours | `make gate-top-sv` (default and `GATE_TOP_CASE=layers`) | `81f3333` |
 | whole-design netlist: the same test through cocotb | not completed: the simulator needs 19.6 GB to build the netlist with cocotb access | pass within 2 hours | `make gate-top` | `f0ed718` |
 
 The design is laid out unit by unit, because at 3 million cells it is far past the 40,000 cells
