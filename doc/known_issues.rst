@@ -104,6 +104,10 @@ Weaknesses found by review or probes
 * The loader's rules for an entry of an ended job act only when its header names the oldest
   live channel entry, which never belongs to an ended job in the block, so only the front-end
   unit tests, which drive ``ended`` directly, reach them.
+* The synthesis log of ``make synth`` at ``81f3333`` reports 88,568 register bits replaced by
+  constants, each a register that no reset sets and that synthesis took to power up with its
+  constant value. The registers were not listed or checked one by one. Both netlist tests and
+  the reset check of that netlist pass.
 * The ingest bench returns channel entries at once or only after each PRB's REs have left,
   not by the loader's own rule, so a deadlock that needs the loader's timing would show only in
   the top-level tests of a skipped job.
