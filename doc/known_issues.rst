@@ -62,7 +62,8 @@ Missed targets and missing features
   ``981ae34`` with ``make pnr-<unit> PNR_CORES=1``, four at a time, and read by
   ``make pnr-report``, and every instance met every goal. The serial target ``make pnr`` itself
   was not run. The channel buffer and the channel framing of tdm_ingest changed after that
-  commit, and the layout document gives the figures of ``ingest`` laid out again.
+  commit, and ``ingest`` was laid out again from the RTL of ``6c4b74c`` (``make pnr-ingest``),
+  where it met every goal. ``make pnr-gate`` was not run on that netlist.
 * Gate level: the whole-design netlist of ``81f3333`` passes both cases of ``test_top_gate.py``
   through the plain testbench of ``make gate-top-sv``, and every LLR matches the model. It also
   passes ``make gate-top-reset``. Neither case erases or recomputes a PRB or skips a job, so the

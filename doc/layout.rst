@@ -606,7 +606,39 @@ a path that crosses its boundary in the whole design, such as the multiplies who
 the same cycle, which are listed under the failing paths of synthesis. Nor do they say anything about the
 other parts of its unit.
 
-``make pnr-gate`` then ran at the same commit on the four unit netlists that these layouts wrote, in 12
+The channel buffer and the channel framing of ``tdm_ingest`` changed after that commit, so ``ingest`` was
+laid out once more from the RTL of commit ``6c4b74c`` by ``make pnr-ingest PNR_CORES=1``. It met every
+goal at its first attempt:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Area (um2)
+     - Util. (%)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Time (s)
+   * - ``ingest`` at ``6c4b74c``
+     - 35,113
+     - 8,987.1
+     - 31.8
+     - 121.7
+     - 68.7
+     - 582.8
+     - 30.3
+     - 0
+     - 0
+     - proved
+     - 274
+
+``make pnr-gate`` ran at commit ``981ae34`` on the four unit netlists that the first layouts wrote, in 12
 minutes, and every check passes. The pattern of ``tdm_state_buf`` (``test_abort``) also selects
 ``test_abort_during_write``, so that unit runs every case but ``test_header_copy``.
 
