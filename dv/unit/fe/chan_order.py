@@ -8,8 +8,9 @@ class ChannelOrder:
 
     The head is given on chan_oldest one cycle late, as the channel buffer registers it. A PRB
     leaves when the front end releases its name, or when its state entry is popped while its
-    job has ended, which stands for the buffer's own release of an ended job's entries. An
-    entry with shown set is given with those fields changed, as a bench fault.
+    job has ended, which stands for the buffer's own release of an ended job's entries. The
+    erased field is set for a PRB that the bench builds erased. An entry with shown set is given
+    with those fields changed, as a bench fault.
     """
 
     def __init__(self):
@@ -45,7 +46,8 @@ class ChannelOrder:
         if not self.entries:
             return 0
         head = self.entries[0]
-        fields = {"valid": 1, "seq": head.seq, "prb": head.prb, "entry": head.chan_entry}
+        fields = {"valid": 1, "erased": int(head.erased), "seq": head.seq, "prb": head.prb,
+                  "entry": head.chan_entry}
         fields.update(head.shown or {})
         return tw.pack(tw.CHAN_OLDEST, fields)
 

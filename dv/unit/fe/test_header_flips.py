@@ -8,7 +8,7 @@ from cocotb.triggers import ClockCycles
 
 from tdm_model import Job
 import tdm_words as tw
-from test_search_fe import Bench, CFG, add_dead_prb, add_prb
+from test_search_fe import Bench, CFG, add_dead_prb, add_prb, request_flags
 
 HDR_WORDS = tw.HDR_WORDS_USED
 WORD_BITS = tw.SWORD_W + 1
@@ -181,9 +181,11 @@ async def run_flips(dut, seed, flips, untrusted=()):
 
 def expected_request(entry):
     """Recompute request of a repaired PRB: the header's remaining fields, the job and PRB of
-    its REs, and its own channel entry, which is the oldest live one at the time."""
+    its REs, its own channel entry, which is the oldest live one at the time, and the flags
+    that the request rule gives its first hit."""
     request = info_of(entry.words)
-    request.update(job=entry.job, prb=entry.prb, chan_entry=entry.chan_entry, recompute=1)
+    request.update(job=entry.job, prb=entry.prb, chan_entry=entry.chan_entry, recompute=1,
+                   flags=request_flags(entry, 0))
     return request
 
 

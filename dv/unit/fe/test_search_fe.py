@@ -27,7 +27,7 @@ class Entry:
     """One state entry with the parity hits to inject, one set of word offsets per load."""
 
     def __init__(self, words, hits=(), seq=0, hold=0, first_re=0, tag=0, prb=0, chan_entry=0,
-                 job=None):
+                 job=None, erased=False):
         self.words = words
         self.hits = [set(hit) for hit in hits]
         self.attempt = 0
@@ -37,6 +37,7 @@ class Entry:
         self.prb = prb
         self.chan_entry = chan_entry
         self.job = job
+        self.erased = erased
         self.shown = None
         self.reported = None
         self.hold = hold
@@ -318,7 +319,7 @@ class Bench:
         if int(dut.recompute_valid.value) and int(dut.recompute_ready.value):
             request = tw.unpack(tw.PRB_INFO, int(dut.recompute_data.value))
             self.recomputes.append(request)
-            check_request(request, head)
+            check_request(request, head, request_flags(head, head.attempt))
             head.attempt += 1
             head.redo_at = cycle + 20
             if getattr(head, "redo_words", None) is not None:
@@ -381,12 +382,30 @@ class Bench:
             self.dut._log.info("token %d matches the model", index)
 
 
-def check_request(request, entry):
+def check_request(request, entry, flags):
     """A recompute request names the PRB and job of its REs and the PRB's own channel entry,
     which is the oldest live one when the request is made."""
-    got = (request["job"], request["prb"], request["chan_entry"], request["recompute"])
-    expected = (entry.job, entry.prb, entry.chan_entry, 1)
+    got = (request["job"], request["prb"], request["chan_entry"], request["recompute"],
+           request["flags"])
+    expected = (entry.job, entry.prb, entry.chan_entry, 1, flags)
     assert got == expected, f"recompute request {got} != {expected}"
+
+
+def header_flags(words):
+    header = 0
+    for index in range(tw.HDR_WORDS_USED):
+        header |= words[tw.SA_HDR + index] << (tw.SWORD_W * index)
+    return tw.unpack(tw.STATE_HDR, header)["info"]["flags"]
+
+
+def request_flags(entry, attempt):
+    """Flags of the recompute request for one load attempt. A header repaired from its copy
+    gives erased from the channel side and no other flag, and any other hit gives the flags of
+    the stored header."""
+    hits = entry.hits[attempt] if attempt < len(entry.hits) else set()
+    if any(word < tw.SA_HDR + tw.HDR_WORDS_USED for word in hits):
+        return {**zero_prb_flags(), "erased": int(entry.erased)}
+    return header_flags(entry.words)
 
 
 def zero_prb_flags():
@@ -416,7 +435,8 @@ def add_prb(bench, rng, job, prb, count, bank, chan_entry, first_prb=False, last
     words = tw.state_words(state, job, prb=prb, chan_entry=chan_entry, flags=flags)
     entries = bench.after_abort if after_abort else bench.entries
     entries.append(Entry(words, hits, seq=job.seq, hold=hold, first_re=len(bench.res),
-                         tag=job.tag, prb=prb, chan_entry=chan_entry, job=tw.job_fields(job)))
+                         tag=job.tag, prb=prb, chan_entry=chan_entry, job=tw.job_fields(job),
+                         erased=header_erased))
     if not after_abort:
         bench.order.add(entries[-1])
 
