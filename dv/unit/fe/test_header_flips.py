@@ -196,6 +196,20 @@ def expect_untrusted(bench, job, prb):
             token["prb_flags"] = {"erased": 1, "rank_def": 0, "capped": 0, "recomputed": 0}
 
 
+def expect_clean(bench, job, entry):
+    """A header that passes in the RAM and agrees with its copy gives its flags as they read,
+    and erased is set as well for a PRB erased on the channel side."""
+    words = dict(entry.words)
+    for word, ram_mask, _ in entry.corrupt:
+        words[tw.SA_HDR + word] ^= ram_mask & ((1 << tw.SWORD_W) - 1)
+    flags = info_of(words)["flags"]
+    flags["erased"] |= int(entry.erased)
+    for token in bench.expected_tokens:
+        if token["prb"] == entry.prb and token["tag"] == job.tag:
+            token["prb_flags"] = dict(flags)
+    return flags
+
+
 def word_flips(word):
     return [(word, bit) for bit in range(WORD_BITS)]
 
@@ -364,11 +378,12 @@ def entry_patterns(rng):
     return patterns
 
 
-async def run_patterns(dut, seed, patterns, ended=0, shown=None):
+async def run_patterns(dut, seed, patterns, ended=0, shown=None, erased=False):
     """One PRB per pattern between clean PRBs. A repaired PRB is recomputed, an untrusted one
-    leaves erased and named by the order of its REs, and every other PRB matches the model.
-    ended is driven throughout, and shown, when given, maps the (seq, prb) of each pattern's
-    PRB to the fields of chan_oldest that the bench changes for it."""
+    leaves erased and named by the order of its REs, a clean one is used as its header reads,
+    and every other PRB matches the model. ended is driven throughout, and shown, when given,
+    maps the (seq, prb) of each pattern's PRB to the fields of chan_oldest that the bench
+    changes for it. With erased set, the PRB of every pattern is built erased."""
     bench = BufferBench(dut, seed=seed, watermark=0xFFFF)
     bench.ended = ended
     await bench.start()
@@ -382,7 +397,8 @@ async def run_patterns(dut, seed, patterns, ended=0, shown=None):
         outcome = None if pattern is None else pattern[2]
         hits = [{pattern[1][0][0]}] if outcome == "repaired" else ()
         add_prb(bench, rng, job, number, 2, number % 2, number % 8, first_prb=number == 0,
-                last_prb=number == len(items) - 1, hits=hits, second_hit=outcome == "untrusted")
+                last_prb=number == len(items) - 1, hits=hits, second_hit=outcome == "untrusted",
+                header_erased=erased and pattern is not None)
         entry = bench.entries[-1]
         entry.flip = None
         entry.corrupt = None if pattern is None else pattern[1]
@@ -397,8 +413,11 @@ async def run_patterns(dut, seed, patterns, ended=0, shown=None):
             expect_untrusted(bench, job, number)
         if outcome == "repaired":
             requests.append(expected_request(entry))
+        if outcome == "clean":
+            expect_clean(bench, job, entry)
     for token in bench.expected_tokens:
         token["flags"]["tightened"] = 0
+    bench.entries_built = list(bench.entries)
     await bench.run(limit=40000)
     assert len(bench.flipped) == len(patterns), f"{len(bench.flipped)} of {len(patterns)} applied"
     assert bench.recomputes == requests, f"recompute requests {bench.recomputes} != {requests}"

@@ -3,7 +3,7 @@
 import cocotb
 
 import tdm_words as tw
-from test_header_flips import run_patterns
+from test_header_flips import info_of, run_patterns
 
 
 def field_bits(layout, path):
@@ -49,10 +49,39 @@ def split_flips(path, ram_bits, copy_bits):
     return [(word, ram[word], copy[word]) for word in ram]
 
 
+def flag_flips(ram_fields, copy_fields):
+    """Flips of single-bit fields in one header word, different in the RAM word and its copy."""
+    ram = {}
+    copy = {}
+    for masks, fields in ((ram, ram_fields), (copy, copy_fields)):
+        for path in fields:
+            for word, mask in header_masks(path, (0,)).items():
+                masks[word] = masks.get(word, 0) | mask
+    assert len(set(ram) | set(copy)) == 1, "flips in more than one word"
+    word = next(iter(set(ram) | set(copy)))
+    return [(word, ram.get(word, 0), copy.get(word, 0))]
+
+
+def read_flags(entry, store):
+    """Header flags as the RAM word (store 1) or the copy (store 2) holds them after the flips."""
+    words = dict(entry.words)
+    for item in entry.corrupt:
+        words[tw.SA_HDR + item[0]] ^= item[store] & ((1 << tw.SWORD_W) - 1)
+    return info_of(words)["flags"]
+
+
+def entry_flags(entry):
+    return info_of(entry.words)["flags"]
+
+
 SEQ = ("info", "job", "seq")
 PRB = ("info", "prb")
 LAYERS = ("info", "job", "layers")
 MODS = ("info", "job", "mods")
+ERASED = ("info", "flags", "erased")
+RANK_DEF = ("info", "flags", "rank_def")
+CAPPED = ("info", "flags", "capped")
+NO_FLAGS = {"erased": 0, "rank_def": 0, "capped": 0, "recomputed": 0}
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
@@ -134,3 +163,47 @@ async def test_header_repaired_no_oldest(dut):
     await run_patterns(dut, 88, [("word 0 bit 9 in the RAM, chan_oldest not valid",
                                   [(0, 1 << 9, 0)], "untrusted")],
                        shown=lambda seq, prb: {"valid": 0})
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_header_erased_repaired(dut):
+    """An erased PRB with flags.erased flipped in the RAM, and flags.erased and flags.rank_def
+    in the copy, which passes. The request takes erased from chan_oldest and no other flag."""
+    bench = await run_patterns(dut, 89, [("erased in the RAM, erased and rank_def in the copy",
+                                          flag_flips((ERASED,), (ERASED, RANK_DEF)), "repaired")],
+                               erased=True)
+    entry = bench.entries_built[1]
+    copy = read_flags(entry, 2)
+    dut._log.info("copy reads flags %s, request carries %s", copy, bench.recomputes[0]["flags"])
+    assert not copy["erased"] and copy["rank_def"] != entry_flags(entry)["rank_def"], \
+        f"the copy does not hide the erased PRB: {copy}"
+    assert bench.recomputes[0]["flags"] == {**NO_FLAGS, "erased": 1}, \
+        f"request flags {bench.recomputes[0]['flags']}"
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_header_erased_cleared(dut):
+    """An erased PRB with flags.erased and flags.rank_def flipped alike in the RAM and the
+    copy, so the clean header says not erased. chan_oldest.erased loads every consumer erased
+    and erases every RE, with no event and no request."""
+    bench = await run_patterns(dut, 90, [("erased and rank_def in the RAM and the copy",
+                                          same_flips((ERASED, (0,)), (RANK_DEF, (0,))), "clean")],
+                               erased=True)
+    entry = bench.entries_built[1]
+    ram = read_flags(entry, 1)
+    dut._log.info("header reads flags %s, PRB %d loaded erased everywhere", ram, entry.prb)
+    assert not ram["erased"], f"the flips left flags.erased set: {ram}"
+    assert not bench.recomputes, f"recompute requests {bench.recomputes}"
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_header_capped_repaired(dut):
+    """A PRB that is not erased, with flags.capped flipped in the RAM, and flags.capped and
+    flags.rank_def in the copy, which passes. The request carries no flag at all."""
+    bench = await run_patterns(dut, 91, [("capped in the RAM, capped and rank_def in the copy",
+                                          flag_flips((CAPPED,), (CAPPED, RANK_DEF)), "repaired")])
+    entry = bench.entries_built[1]
+    copy = read_flags(entry, 2)
+    dut._log.info("copy reads flags %s, request carries %s", copy, bench.recomputes[0]["flags"])
+    assert copy["capped"], f"the copy does not set flags.capped: {copy}"
+    assert bench.recomputes[0]["flags"] == NO_FLAGS, f"request flags {bench.recomputes[0]['flags']}"
