@@ -1,9 +1,13 @@
 """Search front end on the state buffer, with header names checked against chan_oldest."""
 
+import random
+
 import cocotb
 
+from tdm_model import Job
 import tdm_words as tw
-from test_header_flips import info_of, run_patterns
+from test_header_flips import BufferBench, expected_request, info_of, run_patterns
+from test_search_fe import add_prb
 
 
 def field_bits(layout, path):
@@ -207,3 +211,55 @@ async def test_header_capped_repaired(dut):
     dut._log.info("copy reads flags %s, request carries %s", copy, bench.recomputes[0]["flags"])
     assert copy["capped"], f"the copy does not set flags.capped: {copy}"
     assert bench.recomputes[0]["flags"] == NO_FLAGS, f"request flags {bench.recomputes[0]['flags']}"
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_header_erased_cleared_after_recompute(dut):
+    """An erased PRB repaired from the copy, whose recomputed entry then reads clean with
+    flags.erased and flags.rank_def flipped alike in the RAM and the copy. chan_oldest.erased
+    is still set, so every consumer must be loaded erased and every RE erased."""
+    bench = BufferBench(dut, seed=92, watermark=0xFFFF)
+    await bench.start()
+    rng = random.Random(92)
+    job = Job(layers=2, mods=(1, 2), m=4, c=40, tag=92, seq=12, prb_count=273)
+    bench.expected_parity = []
+    requests = []
+    first_hit = flag_flips((ERASED,), (ERASED, RANK_DEF))
+    cleared = same_flips((ERASED, (0,)), (RANK_DEF, (0,)))
+    for number in range(3):
+        hit = number == 1
+        add_prb(bench, rng, job, number, 2, number % 2, number % 8, first_prb=number == 0,
+                last_prb=number == 2, hits=[{first_hit[0][0]}] if hit else (), header_erased=hit)
+        entry = bench.entries[-1]
+        entry.flip = None
+        entry.corrupt = first_hit if hit else None
+        entry.corrupt_redo = cleared if hit else None
+        if hit:
+            entry.corrupt = cleared
+            flags = {**read_flags(entry, 1), "erased": 1, "recomputed": 1}
+            entry.corrupt = first_hit
+            for token in bench.expected_tokens:
+                if token["prb"] == number:
+                    token["prb_flags"] = dict(flags)
+            bench.expected_parity.append((job.tag, number))
+            requests.append(expected_request(entry))
+    for token in bench.expected_tokens:
+        token["flags"]["tightened"] = 0
+
+    # Log the first load of PRB 1 with the requests and corruptions made before it
+    check_load = bench.check_load
+    logged = []
+
+    def log_load(consumer, words, erase, bank, tag, recomputed=None):
+        if tag == (job.seq << 9) | 1 and not logged:
+            logged.append(consumer)
+            dut._log.info("PRB 1 first loaded into %s with erase mark %d, after %d requests and "
+                          "%d corruptions", consumer, erase, len(bench.recomputes),
+                          len(bench.flipped))
+        check_load(consumer, words, erase, bank, tag, recomputed)
+
+    bench.check_load = log_load
+    await bench.run(limit=40000)
+    assert len(bench.flipped) == 2, f"{len(bench.flipped)} of 2 corruptions applied"
+    assert bench.recomputes == requests, f"recompute requests {bench.recomputes} != {requests}"
+    dut._log.info("PRB 1 repaired, read clean but not erased after the recompute, and loaded erased")
