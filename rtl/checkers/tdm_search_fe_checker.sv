@@ -34,15 +34,23 @@ module tdm_search_fe_checker
   input logic                        free_valid,
   input logic                        free_by_name,
   input logic                        tight,
-  input logic                        tight_new
+  input logic                        tight_new,
+  input tdm_chan_oldest_t            chan_oldest,
+  input logic                        recompute_valid,
+  input tdm_prb_info_t               recompute_data,
+  input logic                        abandon
 );
 
   tdm_tok_t token;
   logic unused_fields;
+  logic unused_request;
 
   assign token = tdm_tok_t'(tok_data);
   assign unused_fields = ^{token.job, token.prb, token.re_idx, token.prb_flags, token.c_eff,
                            token.yred, token.count, token.metric, token.sym};
+  assign unused_request = ^{recompute_data.job, recompute_data.first_of_job,
+                            recompute_data.last_of_job, recompute_data.recompute,
+                            recompute_data.flags};
 
   // Output handshakes
   tdm_stream_checker #(
@@ -99,6 +107,22 @@ module tdm_search_fe_checker
   a_free_by_name : assert property (@(posedge clk) disable iff (!rst_n)
     free_valid |-> free_by_name)
   else $error("channel entry released by the number read from a state header");
+
+  // Oldest live channel entry
+  a_oldest_known : assert property (@(posedge clk) disable iff (!rst_n)
+    !$isunknown(chan_oldest))
+  else $error("chan_oldest unknown after reset");
+
+  // Check a request only until the loader abandons its entry, because an abort can leave an
+  // offered request to finish after the channel buffer was flushed.
+  a_request_oldest : assert property (@(posedge clk) disable iff (!rst_n)
+    recompute_valid && !abandon |-> chan_oldest.valid
+                                 && recompute_data.chan_entry == chan_oldest.entry
+                                 && recompute_data.job.seq == chan_oldest.seq
+                                 && recompute_data.prb == chan_oldest.prb)
+  else $error("request seq %0d PRB %0d entry %0d, oldest seq %0d PRB %0d entry %0d valid %0d",
+              recompute_data.job.seq, recompute_data.prb, recompute_data.chan_entry,
+              chan_oldest.seq, chan_oldest.prb, chan_oldest.entry, chan_oldest.valid);
 
   a_marker_no_state : assert property (@(posedge clk) disable iff (!rst_n)
     take_token && marker |-> no_state)
@@ -159,5 +183,9 @@ bind tdm_search_fe tdm_search_fe_checker u_fe_checker (
   .free_valid(chan_free_o.valid),
   .free_by_name(chan_free_o.data.by_name),
   .tight(tight),
-  .tight_new(tight_new)
+  .tight_new(tight_new),
+  .chan_oldest(chan_oldest),
+  .recompute_valid(recompute_o.valid),
+  .recompute_data(recompute_o.data),
+  .abandon(u_loader.abandon)
 );
