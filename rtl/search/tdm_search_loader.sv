@@ -406,7 +406,8 @@ module tdm_search_loader
             erase_mode <= 1'b1;
             state <= BANK_WAIT;
           end else if (allocated) begin
-            erase_mode <= erase_mode || (refresh_pending && header.info.flags.erased);
+            erase_mode <= erase_mode
+                       || (refresh_pending && (header.info.flags.erased || chan_oldest.erased));
             state <= BANK_WAIT;
           end else if (!header_oldest) begin
             // A clean header that does not name the oldest live channel entry holds the same
