@@ -631,7 +631,8 @@ from an independent implementation.
        header word, ended jobs, an all-erased PRB that arrives before its state, aborts,
        and full-scale inputs that drive ``y0`` and ``y_red`` into both saturation bounds in
        both parts. Every recompute request must carry the job of the PRB's REs, its PRB and
-       its own channel entry
+       its own channel entry. Its flags must be ``erased`` from the channel entry alone when the
+       header was repaired from the copy, and the stored header's flags otherwise
    * - ``search_fe_header``
      - the front end on the real state buffer, with each bit of each of the 5 header words
        flipped in the RAM, header words that fail in the RAM and in the copy, identity
@@ -651,9 +652,16 @@ from an independent implementation.
        its copy, and flips that turn ``job.seq`` into that of an ended job, each of which
        must leave the PRB erased, logged and released under its own name without popping
        it. Two flips of ``job.layers`` or ``job.mods`` in the copy of a repaired header, for
-       which the request must carry the job of the REs. As bench faults, ``chan_oldest``
-       naming the next PRB or low during a repaired or a clean header, for which no request
-       may be sent and the PRB must be erased
+       which the request must carry the job of the REs. Erased PRBs with ``flags.erased``
+       flipped: in the RAM with ``erased`` and ``rank_def`` in the copy, where the request must
+       carry ``erased`` alone, both flags flipped alike in the RAM and the copy, where every
+       consumer must be loaded erased with no request, and the same flips in the recomputed
+       header of a repaired PRB, which must still be loaded erased. A PRB that is not erased
+       whose repaired copy sets ``capped``, where the request must carry no flag. As bench
+       faults, ``chan_oldest`` naming the next PRB or low during a repaired or a clean header,
+       for which no request may be sent and the PRB must be erased. The front-end checker
+       asserts that ``chan_oldest`` is known and that every recompute request offered carries
+       its entry and names it
    * - ``search_pipe``, ``search_pipe_small``, ``search_pipe_small_macros``
      - the stages against the model's search at full size, at ``LEVELS`` 4 and ``M_MAX``
        2, and at that size on the RAM macro models: every layer count and modulation mix,
