@@ -64,7 +64,8 @@ Missed targets and missing features
   ``make pnr-report``, and every instance met every goal. The serial target ``make pnr`` itself
   was not run. The channel buffer and the channel framing of tdm_ingest changed after that
   commit, and ``ingest`` was laid out again from the RTL of ``6c4b74c`` (``make pnr-ingest``),
-  where it met every goal. ``make pnr-gate`` was not run on that netlist.
+  where it met every goal, and ``make pnr-gate-ingest`` passes on that netlist (both cases of
+  ``ingest_normal`` and the reset check).
 * Gate level: the whole-design netlist of ``81f3333`` passes both cases of ``test_top_gate.py``
   through the plain testbench of ``make gate-top-sv``, and every LLR matches the model. It also
   passes ``make gate-top-reset``. Neither case erases or recomputes a PRB or skips a job, so the

@@ -639,7 +639,8 @@ goal at its first attempt:
      - 274
 
 ``make pnr-gate`` ran at commit ``981ae34`` on the four unit netlists that the first layouts wrote, in 12
-minutes, and every check passes. The pattern of ``tdm_state_buf`` (``test_abort``) also selects
+minutes, and every check passes. ``make pnr-gate-ingest`` on the netlist of ``6c4b74c`` passes too: both
+cases of ``ingest_normal`` and 16 cycles after reset with no unknown control output. The pattern of ``tdm_state_buf`` (``test_abort``) also selects
 ``test_abort_during_write``, so that unit runs every case but ``test_header_copy``.
 
 .. list-table::
