@@ -66,6 +66,7 @@ class PrbData:
     may_recompute: bool = False
     may_erase: bool = False
     erased_res: set = field(default_factory=set)
+    header_flags: dict = field(default_factory=dict)
 
 
 @dataclass
@@ -223,7 +224,10 @@ class PrbExpect:
         if self.stim.may_recompute and self.seen_recomputed is not None:
             recomputed = int(self.seen_recomputed)
         if self.erased:
-            return {U_RANK_DEF: 0, U_CAPPED: 0, U_RECOMPUTED: recomputed, U_PRB_ERASED: 1}
+            # A clean header with the same flips in both stores keeps its flags on an erased PRB
+            flags = {U_RANK_DEF: 0, U_CAPPED: 0, U_RECOMPUTED: recomputed, U_PRB_ERASED: 1}
+            flags.update(self.stim.header_flags)
+            return flags
         if self.stim.re_erased:
             return {}
         state = self.state_for(recomputed)

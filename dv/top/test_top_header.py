@@ -7,7 +7,7 @@ from cocotb.types import LogicArray
 import tdm_regs as regs
 import tdm_words as words
 from tdm_model.job import Job
-from tdm_top_env import CheckError, allow_replays, make_stimulus, setup
+from tdm_top_env import U_RANK_DEF, CheckError, allow_replays, make_stimulus, setup
 from test_top_errors import RECOVERY_LIMIT, clear_events, read_events, report_recovery
 from test_top_recovery import read_log
 
@@ -123,7 +123,7 @@ def hit_job(tag, first_prb, prb_count=2):
                prb_count=prb_count)
 
 
-async def run_hit(env, store, stim, flips):
+async def run_hit(env, store, stim, flips, channel=None):
     """Run a job whose PRB 1 has its header corrupted. Return (data to idle, hit to idle)."""
     dut = env.dut
     job = stim.job
@@ -133,7 +133,7 @@ async def run_hit(env, store, stim, flips):
     job_expect = env.expect(stim)
     corrupted = cocotb.start_soon(corrupt_when_committed(store, job.tag, target, flips))
     start = env.cycle
-    env.send(stim)
+    env.send(stim, channel)
 
     # Poll the parity event and STATUS until idle, with a cycle watchdog
     hit_cycle = None
@@ -385,3 +385,123 @@ async def test_header_copy_job(dut):
 async def test_header_traffic_behind(dut):
     cases = same_cases() + [mixed_cases()[1], copy_job_cases()[0]]
     await run_header_cases(dut, 128, cases, prb_count=4)
+
+
+# Jobs of the erased-flag cases: PRB 1 is left out of the channel stream, PRB 2 follows it
+ERASED_COPY_PRBS = 3
+
+
+def erased_copy_cases():
+    """flags.erased of a PRB whose channel was erased, cleared in one store or in both.
+
+    The same flips in both stores pass as a clean header, whose rank_def is used as it reads.
+    """
+    erased = field_bit(("flags", "erased"))
+    rank_def = field_bit(("flags", "rank_def"))
+    return [
+        ("one RAM flip on the erased flag and two copy flips on it and rank_def",
+         mixed_masks([erased], [erased, rank_def]), RECOMPUTED, {}),
+        ("the same flips on the erased flag and rank_def in the RAM and the copy",
+         mixed_masks([erased, rank_def], [erased, rank_def]), ERASED, {U_RANK_DEF: 1}),
+    ]
+
+
+def skip_channel(env, stim):
+    # Leave PRB 1 out of the channel stream, so that PRB 2 arrives in its place
+    channel, _ = env.job_beats(stim)
+    channel[1] = []
+    stim.prbs[1].erased = True
+    return channel
+
+
+async def check_erased_log(env, name, tag, target, parity_hits):
+    """Check the counts and log entries of a skipped PRB, with or without a state parity hit."""
+    failures = []
+    events = await read_events(env)
+    entries = await read_log(env)
+    env.log.info("%s: events %s, log entries (events, PRB, tag) %s", name, events, entries)
+    seen = (events[regs.EV_FRAMING_CH], events[regs.EV_PARITY_STATE], events[regs.EV_PRB_ERASED])
+    if seen != (1, parity_hits, 1):
+        failures.append(f"{name}: FRAMING_CH, PARITY_STATE and PRB_ERASED counts {seen}, "
+                        f"expected (1, {parity_hits}, 1)")
+
+    # The framing entry names the job, the others the erased PRB
+    framing = [entry for entry in entries if entry[0] >> regs.EV_FRAMING_CH & 1]
+    if [job_tag for _, _, job_tag in framing] != [tag]:
+        failures.append(f"{name}: FRAMING_CH log entries {framing}, expected one for tag {tag}")
+    for event_class, count in ((regs.EV_PARITY_STATE, parity_hits), (regs.EV_PRB_ERASED, 1)):
+        named = [(prb, job_tag) for bits, prb, job_tag in entries if bits >> event_class & 1]
+        if named != [(target, tag)] * count:
+            failures.append(f"{name}: log entries of event class {event_class} {named}, "
+                            f"expected {[(target, tag)] * count}")
+    return failures
+
+
+async def run_erased_copy(dut, seed, cases):
+    env = await setup(dut, seed, input_gaps=0.0, backpressure=0.0)
+    env.limit_cycles(400000)
+    store = StateStore(dut)
+
+    # Time the job with the skipped PRB and no corruption, which is the reference
+    stim = make_stimulus(hit_job(1, 30, ERASED_COPY_PRBS), seed, ebn0_db=20.0)
+    channel = skip_channel(env, stim)
+    await clear_events(env)
+    await env.push(stim.job)
+    job_expect = env.expect(stim)
+    start = env.cycle
+    env.send(stim, channel)
+    await env.wait_idle(limit=HANG_LIMIT)
+    reference = env.cycle - start
+    await env.check_record(job_expect)
+    failures = await check_erased_log(env, "skipped PRB alone", 1, stim.job.first_prb + 1, 0)
+    dut._log.info("skipped PRB alone: idle after %d cycles", reference)
+
+    for index, (name, flips, outcome, header_flags) in enumerate(cases):
+        tag = 10 + index
+        stim = make_stimulus(hit_job(tag, 30, ERASED_COPY_PRBS), seed, ebn0_db=20.0)
+        channel = skip_channel(env, stim)
+        stim.prbs[1].header_flags = header_flags
+        target = stim.job.first_prb + 1
+        parity_hits = int(outcome == RECOMPUTED)
+        if parity_hits:
+            stim.prbs[1].recomputed = True
+            allow_replays([stim], 0, 1)
+        stores = ["RAM"] + list(store.copies)
+        dut._log.info("%s: masks %s, PRB %d expected erased%s", name,
+                      {word: dict(zip(stores, map(hex, masks))) for word, masks in flips.items()},
+                      target, " and recomputed" if parity_hits else "")
+        job_expect, idle_cycle, hit_cycle, status, start = await run_hit(env, store, stim, flips,
+                                                                         channel)
+        if idle_cycle is None:
+            failures.append(f"{name}: not idle {HANG_LIMIT} cycles after the data started "
+                            f"(parity event {'seen' if hit_cycle else 'not seen'}, STATUS {status})")
+            dut._log.error(failures[-1])
+            await abort_hung(env, job_expect, status)
+            continue
+        await env.check_record(job_expect)
+        failures += await check_erased_log(env, name, tag, target, parity_hits)
+
+        # Time the recovery from the hit and against the reference
+        if parity_hits and hit_cycle is not None:
+            from_hit = idle_cycle - hit_cycle
+            dut._log.info("%s: idle %d cycles after the parity event (limit %d)", name, from_hit,
+                          RECOVERY_LIMIT)
+            if from_hit > RECOVERY_LIMIT:
+                failures.append(f"{name}: idle {from_hit} cycles after the parity event")
+        try:
+            report_recovery(env, name, idle_cycle - start - reference)
+        except CheckError as error:
+            failures.append(str(error))
+
+    # Run the traffic after the hits bit-exact with pauses and backpressure
+    env.set_pauses(0.2, 0.3)
+    await env.run_job(make_stimulus(hit_job(40, 200).with_(layers=8, mods=(2,) * 8), seed + 1,
+                                    ebn0_db=23.0))
+    await env.finish()
+    if failures:
+        raise CheckError(f"{len(failures)} checks failed: " + "; ".join(failures))
+
+
+@cocotb.test()
+async def test_header_erased_copy(dut):
+    await run_erased_copy(dut, 129, erased_copy_cases())
