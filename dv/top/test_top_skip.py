@@ -15,6 +15,9 @@ RUN_LIMIT = 80000
 # PRBs of the skipped job that leave before the abort is written
 PRBS_BEFORE_ABORT = 4
 
+# Cycles for which the output is held while a skipped job is erased
+OUTPUT_HOLD = 5000
+
 
 def skip_jobs(rng, tag, prb_count):
     """The job that the channel stream skips, and the queued job whose tag it starts."""
@@ -127,6 +130,34 @@ async def test_skipped_job_12(dut):
 @cocotb.test()
 async def test_skipped_job_both(dut):
     await run_skip(dut, 145, 24, skip_re=True)
+
+
+@cocotb.test()
+async def test_skipped_job_held(dut):
+    env = await setup(dut, 146, input_gaps=0.2, backpressure=0.0)
+    rng = random.Random(146)
+    jobs = skip_jobs(rng, 10, 24)
+    await clear_events(env)
+
+    # Hold the output while the skipped job is erased, then release it with backpressure
+    env.hold_output(True)
+    expects = await queue_pair(env, jobs, (14600, 14601), skip=True)
+    await ClockCycles(dut.clk, OUTPUT_HOLD)
+    dut._log.info("output released after %d cycles with %d REs left", OUTPUT_HOLD,
+                  expects[0].seen)
+    env.set_pauses(0.2, 0.3)
+    for job_expect in expects:
+        await env.check_record(job_expect)
+    events = await read_events(env)
+    seen = (events[regs.EV_FRAMING_CH], events[regs.EV_FRAMING_RE], events[regs.EV_PRB_ERASED])
+    dut._log.info("FRAMING_CH, FRAMING_RE and PRB_ERASED counts %s", seen)
+    if seen != (1, 0, jobs[0].prb_count):
+        raise CheckError(f"FRAMING_CH, FRAMING_RE and PRB_ERASED counts {seen}, expected "
+                         f"(1, 0, {jobs[0].prb_count})")
+
+    # Run a clean job after the skip
+    await env.run_job(make_stimulus(jobs[1].with_(tag=30), 14602, ebn0_db=18.0))
+    await env.finish()
 
 
 @cocotb.test()
