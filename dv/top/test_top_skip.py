@@ -143,7 +143,7 @@ async def test_skipped_job_held(dut):
     env.hold_output(True)
     expects = await queue_pair(env, jobs, (14600, 14601), skip=True)
     await ClockCycles(dut.clk, OUTPUT_HOLD)
-    dut._log.info("output released after %d cycles with %d REs left", OUTPUT_HOLD,
+    dut._log.info("output released after %d cycles, %d REs of the skipped job out", OUTPUT_HOLD,
                   expects[0].seen)
     env.set_pauses(0.2, 0.3)
     for job_expect in expects:
@@ -178,7 +178,7 @@ async def test_skipped_job_abort(dut):
                              f"cycles")
     if expects[0].done.is_set():
         raise CheckError("the skipped job ended before the abort")
-    dut._log.info("abort and flush written with %d of %d REs of the skipped job left",
+    dut._log.info("abort and flush written with %d of %d REs of the skipped job out",
                   expects[0].seen, expects[0].res_expected)
 
     # Abort and flush, and stop both streams as the upstream would
