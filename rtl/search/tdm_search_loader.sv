@@ -406,8 +406,7 @@ module tdm_search_loader
             erase_mode <= 1'b1;
             state <= BANK_WAIT;
           end else if (allocated) begin
-            erase_mode <= erase_mode
-                       || (refresh_pending && (header.info.flags.erased || chan_oldest.erased));
+            erase_mode <= erase_mode || (refresh_pending && header.info.flags.erased);
             state <= BANK_WAIT;
           end else if (!header_oldest) begin
             // A clean header that does not name the oldest live channel entry holds the same
@@ -452,13 +451,14 @@ module tdm_search_loader
             named_job <= name_job;
             job_named <= 1'b1;
             repairing <= 1'b0;
-            if (repairing && !name_differs && name_oldest) begin
+            if (repairing && !name_differs && name_oldest && !chan_oldest.erased) begin
               hits <= 1'b1;
               first_recompute_capped <= header_recompute_capped;
               refresh_pending <= 1'b1;
               state <= INVALIDATE;
             end else begin
-              // Erase a repaired header that names another PRB, or whose channel entry is gone
+              // Erase a repaired header that names another PRB, or whose channel entry is gone or
+              // was never written
               erase_mode <= 1'b1;
               state <= BANK_WAIT;
             end
@@ -584,8 +584,8 @@ module tdm_search_loader
 
   // Recompute request for the PRB that failed its parity check, named by its context once it
   // has one. The channel entry is the oldest live one. The job of a repaired header comes from
-  // the RE that named it and its flags from the channel entry, because the copy may hold an even
-  // number of flips in any field.
+  // the RE that named it, and its flags are cleared, because the copy may hold an even number of
+  // flips in any field. tdm_qr and tdm_lll set the flags again.
   always_comb begin
     request = header.info;
     request.recompute = 1'b1;
@@ -594,7 +594,6 @@ module tdm_search_loader
       request.job = named_job;
       request.prb = entry_prb;
       request.flags = '0;
-      request.flags.erased = chan_oldest.erased;
     end else if (allocated) begin
       request.job.seq = entry_seq;
       request.job.tag = entry_tag;
