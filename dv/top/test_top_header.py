@@ -394,15 +394,18 @@ ERASED_COPY_PRBS = 3
 def erased_copy_cases():
     """flags.erased of a PRB whose channel was erased, cleared in one store or in both.
 
-    The same flips in both stores pass as a clean header, whose rank_def is used as it reads.
+    Each case gives the number of state parity events and the flags read from the header. A
+    repaired header of such a PRB is not recomputed, because it has no channel, so the PRB is
+    erased with one parity event. The same flips in both stores pass as a clean header, whose
+    rank_def is used as it reads.
     """
     erased = field_bit(("flags", "erased"))
     rank_def = field_bit(("flags", "rank_def"))
     return [
         ("one RAM flip on the erased flag and two copy flips on it and rank_def",
-         mixed_masks([erased], [erased, rank_def]), RECOMPUTED, {}),
+         mixed_masks([erased], [erased, rank_def]), 1, {}),
         ("the same flips on the erased flag and rank_def in the RAM and the copy",
-         mixed_masks([erased, rank_def], [erased, rank_def]), ERASED, {U_RANK_DEF: 1}),
+         mixed_masks([erased, rank_def], [erased, rank_def]), 0, {U_RANK_DEF: 1}),
     ]
 
 
@@ -456,20 +459,16 @@ async def run_erased_copy(dut, seed, cases):
     failures = await check_erased_log(env, "skipped PRB alone", 1, stim.job.first_prb + 1, 0)
     dut._log.info("skipped PRB alone: idle after %d cycles", reference)
 
-    for index, (name, flips, outcome, header_flags) in enumerate(cases):
+    for index, (name, flips, parity_hits, header_flags) in enumerate(cases):
         tag = 10 + index
         stim = make_stimulus(hit_job(tag, 30, ERASED_COPY_PRBS), seed, ebn0_db=20.0)
         channel = skip_channel(env, stim)
         stim.prbs[1].header_flags = header_flags
         target = stim.job.first_prb + 1
-        parity_hits = int(outcome == RECOMPUTED)
-        if parity_hits:
-            stim.prbs[1].recomputed = True
-            allow_replays([stim], 0, 1)
         stores = ["RAM"] + list(store.copies)
-        dut._log.info("%s: masks %s, PRB %d expected erased%s", name,
+        dut._log.info("%s: masks %s, PRB %d expected erased with %d state parity events", name,
                       {word: dict(zip(stores, map(hex, masks))) for word, masks in flips.items()},
-                      target, " and recomputed" if parity_hits else "")
+                      target, parity_hits)
         job_expect, idle_cycle, hit_cycle, status, start = await run_hit(env, store, stim, flips,
                                                                          channel)
         if idle_cycle is None:

@@ -6,7 +6,7 @@ import cocotb
 
 from tdm_model import Job
 import tdm_words as tw
-from test_header_flips import BufferBench, expected_request, info_of, run_patterns
+from test_header_flips import BufferBench, info_of, run_patterns
 from test_search_fe import add_prb
 
 
@@ -172,17 +172,17 @@ async def test_header_repaired_no_oldest(dut):
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_header_erased_repaired(dut):
     """An erased PRB with flags.erased flipped in the RAM, and flags.erased and flags.rank_def
-    in the copy, which passes. The request takes erased from chan_oldest and no other flag."""
+    in the copy, which passes. chan_oldest.erased says that the PRB has no channel to recompute
+    it from, so no request is sent and the PRB is erased with the erased flag alone."""
     bench = await run_patterns(dut, 89, [("erased in the RAM, erased and rank_def in the copy",
-                                          flag_flips((ERASED,), (ERASED, RANK_DEF)), "repaired")],
+                                          flag_flips((ERASED,), (ERASED, RANK_DEF)), "untrusted")],
                                erased=True)
     entry = bench.entries_built[1]
     copy = read_flags(entry, 2)
-    dut._log.info("copy reads flags %s, request carries %s", copy, bench.recomputes[0]["flags"])
+    dut._log.info("copy reads flags %s, %d requests", copy, len(bench.recomputes))
     assert not copy["erased"] and copy["rank_def"] != entry_flags(entry)["rank_def"], \
         f"the copy does not hide the erased PRB: {copy}"
-    assert bench.recomputes[0]["flags"] == {**NO_FLAGS, "erased": 1}, \
-        f"request flags {bench.recomputes[0]['flags']}"
+    assert not bench.recomputes, f"recompute requests {bench.recomputes}"
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
@@ -215,9 +215,10 @@ async def test_header_capped_repaired(dut):
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_header_erased_cleared_after_recompute(dut):
-    """An erased PRB repaired from the copy, whose recomputed entry then reads clean with
-    flags.erased and flags.rank_def flipped alike in the RAM and the copy. chan_oldest.erased
-    is still set, so every consumer must be loaded erased and every RE erased."""
+    """An erased PRB repaired from the copy, with a corruption staged for its recomputed entry
+    (flags.erased and flags.rank_def flipped alike in the RAM and the copy). chan_oldest.erased
+    is set, so no recompute is requested, the staged corruption never applies, and every
+    consumer must be loaded erased and every RE erased with the erased flag alone."""
     bench = BufferBench(dut, seed=92, watermark=0xFFFF)
     await bench.start()
     rng = random.Random(92)
@@ -229,20 +230,17 @@ async def test_header_erased_cleared_after_recompute(dut):
     for number in range(3):
         hit = number == 1
         add_prb(bench, rng, job, number, 2, number % 2, number % 8, first_prb=number == 0,
-                last_prb=number == 2, hits=[{first_hit[0][0]}] if hit else (), header_erased=hit)
+                last_prb=number == 2, second_hit=hit, header_erased=hit)
         entry = bench.entries[-1]
         entry.flip = None
         entry.corrupt = first_hit if hit else None
         entry.corrupt_redo = cleared if hit else None
         if hit:
-            entry.corrupt = cleared
-            flags = {**read_flags(entry, 1), "erased": 1, "recomputed": 1}
-            entry.corrupt = first_hit
+            flags = {**NO_FLAGS, "erased": 1}
             for token in bench.expected_tokens:
                 if token["prb"] == number:
                     token["prb_flags"] = dict(flags)
             bench.expected_parity.append((job.tag, number))
-            requests.append(expected_request(entry))
     for token in bench.expected_tokens:
         token["flags"]["tightened"] = 0
 
@@ -260,6 +258,6 @@ async def test_header_erased_cleared_after_recompute(dut):
 
     bench.check_load = log_load
     await bench.run(limit=40000)
-    assert len(bench.flipped) == 2, f"{len(bench.flipped)} of 2 corruptions applied"
+    assert len(bench.flipped) == 1, f"{len(bench.flipped)} corruptions applied, expected 1"
     assert bench.recomputes == requests, f"recompute requests {bench.recomputes} != {requests}"
-    dut._log.info("PRB 1 repaired, read clean but not erased after the recompute, and loaded erased")
+    dut._log.info("PRB 1 repaired, not recomputed, and loaded erased")
