@@ -594,8 +594,9 @@ top-level tests, and rows H-5 to H-10 are its findings.
        as recomputed
      - high
      - the channel buffer keeps the erased state of every entry and gives it on ``chan_oldest``.
-       The request of a repaired header takes its flags from it, and a PRB whose entry is erased
-       is loaded erased whatever its clean header says
+       A PRB whose entry is erased is loaded erased whatever its clean header says, and a
+       repaired header of such a PRB is erased without a recompute. The request of any other
+       repaired header carries no flag
      - ``search_fe_header_oldest``, ``top_header_erased_copy``, ``ingest_*`` (``a_oldest_erased``)
    * - H-7
      - the loader's rules for an entry of an ended job act only when its header names the oldest

@@ -946,7 +946,8 @@ armed has no further effect. This lets you exercise the recovery paths in silico
 state-buffer error is recovered by a recompute of the PRB. The buffer keeps a copy of the
 entry header in flops, and a header word that fails in the RAM is read from the copy when
 the copy passes. The job and PRB of the request are then taken from the first RE of the PRB
-that reaches the search, and the PRB is erased instead when they differ from the copy's.
+that reaches the search, and the PRB is erased instead when they differ from the copy's, or
+when its channel was erased, because such a PRB has no channel to recompute it from.
 The log entry of the hit names the job tag and PRB of the entry whose word failed.
 
 When a header word fails its check in the copy, or passes in the RAM and in the copy but

@@ -286,9 +286,10 @@ only when its header names the oldest live channel entry, so a header whose ``jo
 changed to that of an ended job is untrusted as well and never pops the entry of a live PRB.
 
 A PRB whose oldest live channel entry has ``erased`` set is loaded erased, whatever its
-header's ``flags.erased`` says, because the same flips in both stores can clear that flag. The
-request of a repaired header takes its flags from the channel entry too: ``erased`` from
-``chan_oldest.erased`` and every other flag clear, which tdm_qr and tdm_lll set again.
+header's ``flags.erased`` says, because the same flips in both stores can clear that flag. A
+repaired header of such a PRB gets no recompute, because its channel was never written, and the
+PRB is erased as for an untrusted header, with flag 7 clear. The request of any other repaired
+header carries no flag, and tdm_qr and tdm_lll set the flags again.
 
 Other fields of a clean header are used as they read. Such flips are the same class as an even
 number of flips in a data word, which parity cannot detect.

@@ -319,6 +319,31 @@ Top-level tests
        the parity event
      - repaired header whose copy holds wrong job fields, recompute taking its job from the RE
      - H-3
+   * - ``top_header_erased_copy``
+     - a 3-PRB job whose channel stream leaves out PRB 31, with that PRB's ``flags.erased``
+       cleared by one RAM flip and two copy flips (with ``rank_def``), and by the same two flips
+       in the RAM word and the copy. PRB 31 must leave erased exactly once, with one state
+       parity event and no recompute in the first case and none in the second, where the
+       header's ``rank_def`` is used as it reads. The other PRBs must be bit-exact, and the block
+       idle within 2,000 cycles of the parity event
+     - erased state of the channel entry against flips of the header's erased flag
+     - H-6
+   * - ``top_framing_ch_skipped_job``, ``top_framing_ch_skipped_job_8``,
+       ``top_framing_ch_skipped_job_12``, ``top_framing_skipped_job_both``,
+       ``top_framing_ch_skipped_job_held``
+     - the channel stream starts job C with job B of 24, 8 or 12 PRBs queued ahead, and the RE
+       stream sends B whole (or leaves it out too, or the output is held for 5,000 cycles and
+       then backpressured). Every RE of B must leave erased once with its flagged record, with
+       one channel framing event and one PRB-erased event per PRB of B, C must be bit-exact and
+       the added idle time within 2,000 cycles
+     - a skipped queued job longer than the channel buffer
+     - H-5
+   * - ``top_framing_ch_skipped_job_abort``
+     - the 24-PRB skip with an abort with flush written while B's PRBs are erased. The block must
+       be idle within 2,000 cycles of the write, the aborted records are matched by tag, and the
+       next job must be bit-exact
+     - abort during the erasure of a skipped job
+     - H-5
    * - ``top_header_traffic_behind``
      - the three cases of ``top_header_same_flips`` and the channel-entry and layer-count
        repaired cases, each on PRB 31 of a 4-PRB job, so that PRBs 32 and 33 follow at once.
@@ -510,6 +535,25 @@ against the oldest live channel entry, gave the figures below.
      - -495 (erased) and 609 (recomputed)
      - added to the idle time
 
+The tests of a skipped job at commit ``699013e`` gave the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - cycles (limit 2,000)
+     - measured as
+   * - channel stream skips a queued job of 8, 12 or 24 PRBs (``top_framing_ch_skipped_job*``)
+     - -2,484, -3,477 and -6,453 (1,065 to 1,068 from the last input beat to idle)
+     - added to the idle time, because the skipped PRBs skip the search
+   * - the same 24-PRB job left out of both streams (``top_framing_skipped_job_both``)
+     - -6,978 (1,779 from the last input beat)
+     - added to the idle time
+   * - abort with flush during the erasure of the skipped job
+       (``top_framing_ch_skipped_job_abort``)
+     - 713
+     - from the abort write to ``STATUS.IDLE``
+
 The accuracy sweep runs on the model alone (see the model document), and the coverage
 document describes the Verilator runs of every test.
 
@@ -631,8 +675,8 @@ from an independent implementation.
        header word, ended jobs, an all-erased PRB that arrives before its state, aborts,
        and full-scale inputs that drive ``y0`` and ``y_red`` into both saturation bounds in
        both parts. Every recompute request must carry the job of the PRB's REs, its PRB and
-       its own channel entry. Its flags must be ``erased`` from the channel entry alone when the
-       header was repaired from the copy, and the stored header's flags otherwise
+       its own channel entry. It must carry no flag when the header was repaired from the copy,
+       and the stored header's flags otherwise
    * - ``search_fe_header``
      - the front end on the real state buffer, with each bit of each of the 5 header words
        flipped in the RAM, header words that fail in the RAM and in the copy, identity
@@ -653,11 +697,12 @@ from an independent implementation.
        must leave the PRB erased, logged and released under its own name without popping
        it. Two flips of ``job.layers`` or ``job.mods`` in the copy of a repaired header, for
        which the request must carry the job of the REs. Erased PRBs with ``flags.erased``
-       flipped: in the RAM with ``erased`` and ``rank_def`` in the copy, where the request must
-       carry ``erased`` alone, both flags flipped alike in the RAM and the copy, where every
-       consumer must be loaded erased with no request, and the same flips in the recomputed
-       header of a repaired PRB, which must still be loaded erased. A PRB that is not erased
-       whose repaired copy sets ``capped``, where the request must carry no flag. As bench
+       flipped: in the RAM with ``erased`` and ``rank_def`` in the copy, where no request may
+       be sent and the PRB must be erased with the erased flag alone, also with a corruption
+       staged for a recomputed entry that must never apply, and both flags flipped alike in the
+       RAM and the copy, where every consumer must be loaded erased with no request. A PRB that
+       is not erased whose repaired copy sets ``capped``, where the request must carry no
+       flag. As bench
        faults, ``chan_oldest`` naming the next PRB or low during a repaired or a clean header,
        for which no request may be sent and the PRB must be erased. The front-end checker
        asserts that ``chan_oldest`` is known and that every recompute request offered carries
