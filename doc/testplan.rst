@@ -325,7 +325,8 @@ Top-level tests
        in the RAM word and the copy. PRB 31 must leave erased exactly once, with one state
        parity event and no recompute in the first case and none in the second, where the
        header's ``rank_def`` is used as it reads. The other PRBs must be bit-exact, and the block
-       idle within 2,000 cycles of the parity event
+       idle within 2,000 cycles of the parity event (1,671 at commit ``363baa8`` with the rule
+       that erases such a PRB without a recompute, 0 cycles added)
      - erased state of the channel entry against flips of the header's erased flag
      - H-6
    * - ``top_framing_ch_skipped_job``, ``top_framing_ch_skipped_job_8``,
