@@ -49,8 +49,9 @@ Missed targets and missing features
   loads. With every cell of 12 or more loads taken as 60 ps, the worst paths of tdm_qr
   (-136.9 ps) and tdm_llr (-33.7 ps) still miss, so they do not fail by fan-out alone. The
   laid-out instances that hold these paths (``qr_column_row``, ``llr_error``) meet the clock.
-  The implementation document gives the per-unit figures. One later condition of the search
-  loader, which keeps a repaired PRB of an erased channel entry erased, is not in that run.
+  The implementation document gives the per-unit figures. The later rule of the search loader
+  that erases a repaired PRB of an erased channel entry without a recompute (two conditions) is
+  not in that run, nor in the netlist tests below.
 * Layout: every part that holds a multiplier is laid out, by one lane or row, or at 2 of 8
   lanes. The lanes are timed alone against the port budgets of the constraints, so the signals
   that drive several lanes (the QR projection, the LLL coefficients, the received vector of the
