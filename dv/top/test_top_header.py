@@ -268,6 +268,39 @@ def copy_job_cases():
     return cases
 
 
+async def give_up(env, failures, name, job_expect, hit_cycle, status):
+    """Record a case that hangs and abort its job, so that the next case can run."""
+    failures.append(f"{name}: not idle {HANG_LIMIT} cycles after the data started "
+                    f"(parity event {'seen' if hit_cycle else 'not seen'}, STATUS {status})")
+    env.log.error(failures[-1])
+    await abort_hung(env, job_expect, status)
+
+
+def hold_from_hit(env, failures, name, from_hit):
+    env.log.info("%s: idle %d cycles after the parity event (limit %d)", name, from_hit,
+                 RECOVERY_LIMIT)
+    if from_hit > RECOVERY_LIMIT:
+        failures.append(f"{name}: idle {from_hit} cycles after the parity event")
+
+
+def hold_added(env, failures, name, added):
+    try:
+        report_recovery(env, name, added)
+    except CheckError as error:
+        failures.append(str(error))
+
+
+async def run_traffic_after(env, seed, failures, summary):
+    """Run the traffic after the hits bit-exact with pauses and backpressure, then fail with
+    every failure of the cases."""
+    env.set_pauses(0.2, 0.3)
+    await env.run_job(make_stimulus(hit_job(40, 200).with_(layers=8, mods=(2,) * 8), seed + 1,
+                                    ebn0_db=23.0))
+    await env.finish()
+    if failures:
+        raise CheckError(f"{len(failures)} {summary}: " + "; ".join(failures))
+
+
 async def run_header_cases(dut, seed, cases, prb_count=2):
     env = await setup(dut, seed, input_gaps=0.0, backpressure=0.0)
     env.limit_cycles(400000)
@@ -298,10 +331,7 @@ async def run_header_cases(dut, seed, cases, prb_count=2):
                       target, outcome)
         job_expect, idle_cycle, hit_cycle, status, start = await run_hit(env, store, stim, flips)
         if idle_cycle is None:
-            failures.append(f"{name}: not idle {HANG_LIMIT} cycles after the data started "
-                            f"(parity event {'seen' if hit_cycle else 'not seen'}, STATUS {status})")
-            dut._log.error(failures[-1])
-            await abort_hung(env, job_expect, status)
+            await give_up(env, failures, name, job_expect, hit_cycle, status)
             continue
         await env.check_record(job_expect)
 
@@ -327,23 +357,10 @@ async def run_header_cases(dut, seed, cases, prb_count=2):
             dut._log.info("%s: idle %d cycles after the parity event, with %d PRBs behind it",
                           name, idle_cycle - hit_cycle, prb_count - 2)
         else:
-            from_hit = idle_cycle - hit_cycle
-            dut._log.info("%s: idle %d cycles after the parity event (limit %d)", name, from_hit,
-                          RECOVERY_LIMIT)
-            if from_hit > RECOVERY_LIMIT:
-                failures.append(f"{name}: idle {from_hit} cycles after the parity event")
-        try:
-            report_recovery(env, name, idle_cycle - start - reference)
-        except CheckError as error:
-            failures.append(str(error))
+            hold_from_hit(env, failures, name, idle_cycle - hit_cycle)
+        hold_added(env, failures, name, idle_cycle - start - reference)
 
-    # Run the traffic after the hits bit-exact with pauses and backpressure
-    env.set_pauses(0.2, 0.3)
-    await env.run_job(make_stimulus(hit_job(40, 200).with_(layers=8, mods=(2,) * 8), seed + 1,
-                                    ebn0_db=23.0))
-    await env.finish()
-    if failures:
-        raise CheckError(f"{len(failures)} of {len(cases)} corruptions failed: " + "; ".join(failures))
+    await run_traffic_after(env, seed, failures, f"of {len(cases)} corruptions failed")
 
 
 @cocotb.test()
@@ -472,33 +489,17 @@ async def run_erased_copy(dut, seed, cases):
         job_expect, idle_cycle, hit_cycle, status, start = await run_hit(env, store, stim, flips,
                                                                          channel)
         if idle_cycle is None:
-            failures.append(f"{name}: not idle {HANG_LIMIT} cycles after the data started "
-                            f"(parity event {'seen' if hit_cycle else 'not seen'}, STATUS {status})")
-            dut._log.error(failures[-1])
-            await abort_hung(env, job_expect, status)
+            await give_up(env, failures, name, job_expect, hit_cycle, status)
             continue
         await env.check_record(job_expect)
         failures += await check_erased_log(env, name, tag, target, parity_hits)
 
         # Time the recovery from the hit and against the reference
         if parity_hits and hit_cycle is not None:
-            from_hit = idle_cycle - hit_cycle
-            dut._log.info("%s: idle %d cycles after the parity event (limit %d)", name, from_hit,
-                          RECOVERY_LIMIT)
-            if from_hit > RECOVERY_LIMIT:
-                failures.append(f"{name}: idle {from_hit} cycles after the parity event")
-        try:
-            report_recovery(env, name, idle_cycle - start - reference)
-        except CheckError as error:
-            failures.append(str(error))
+            hold_from_hit(env, failures, name, idle_cycle - hit_cycle)
+        hold_added(env, failures, name, idle_cycle - start - reference)
 
-    # Run the traffic after the hits bit-exact with pauses and backpressure
-    env.set_pauses(0.2, 0.3)
-    await env.run_job(make_stimulus(hit_job(40, 200).with_(layers=8, mods=(2,) * 8), seed + 1,
-                                    ebn0_db=23.0))
-    await env.finish()
-    if failures:
-        raise CheckError(f"{len(failures)} checks failed: " + "; ".join(failures))
+    await run_traffic_after(env, seed, failures, "checks failed")
 
 
 @cocotb.test()
