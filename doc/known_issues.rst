@@ -29,10 +29,12 @@ There are no tests that fail on Verilator alone.
 Data corruption and hangs
 -------------------------
 
-There is no known data corruption or hang. The last two, both from three or more bit errors in
-one state header word, were fixed by checking the name of every state header against the oldest
-live channel entry of tdm_ingest and by taking the channel entry and job of a recompute from
-sources that no state error can change (design review, rows H-1 to H-4).
+There is no known data corruption or hang. The last ones were fixed in the RTL with their tests:
+two from three or more bit errors in one state header word, by checking the name of every state
+header against the oldest live channel entry of tdm_ingest and by taking the channel entry and
+job of a recompute from sources that no state error can change (design review, rows H-1 to H-4),
+a hang when the channel stream skipped a queued job of more than 8 PRBs (H-5), and wrong LLRs
+from an erased PRB whose repaired header had lost its erased flag (H-6).
 
 Missed targets and missing features
 -----------------------------------
@@ -96,6 +98,9 @@ Weaknesses found by review or probes
 * Parity is kept per word, so a state data word with an even number of flips is read as good.
   The same holds for the same even flips in a header word and its copy, outside ``job.seq`` and
   ``prb``, whose name is checked against the oldest live channel entry.
+* The same even flips of ``flags.rank_def`` or ``flags.capped`` in a header word and its copy are
+  used as they read, so they can set those flags on an erased PRB and change the
+  ``RANK_DEF_PRBS`` count of its record (``top_header_erased_copy`` expects this).
 * The header rules rely on the oldest live channel entry naming the PRB of the entry at the head
   of the state buffer. The ingest checker asserts the order of the channel entries, and no
   assertion ties it to the state buffer, so a break of that order would show in the tests only as
