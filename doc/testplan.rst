@@ -420,7 +420,9 @@ and of the LLR lane products, gave the same figures, again with all 39,312 REs b
 At commits ``1e18c34`` and ``31e82b3``, after the QR column update with the finer projection,
 the longer LLR unit, the search job table, the three-pass redo write and the state header
 rules, it gave 5.785 cycles per vector, 664.8 preprocessing cycles per PRB (tdm_qr 356.0) and
-no tightened RE, with all 39,312 REs bit-exact.
+no tightened RE, with all 39,312 REs bit-exact. At commit ``d7785c4``, after the header names
+were checked against the oldest live channel entry and a skipped job was started at once, it
+gave the same figures.
 
 The busy counters count only the cycles in which a unit computes or writes its result, as
 the interface document defines them. An earlier count that included the cycles in which a

@@ -43,9 +43,9 @@ known-issues list gives every miss with its reason.
 
 | target | figure | limit | measured by | commit |
 |---|---|---|---|---|
-| cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB | 5.785 | at most 6.0 | `make throughput` | `31e82b3` |
-| preprocessing cycles per PRB, same run | 664.8 | at most 800 | `make throughput` | `31e82b3` |
-| tightened REs, same run | 0 | 0 | `make throughput` | `31e82b3` |
+| cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB | 5.785, all 39,312 REs bit-exact | at most 6.0 | `make throughput` | `d7785c4` |
+| preprocessing cycles per PRB, same run | 664.8 | at most 800 | `make throughput` | `d7785c4` |
+| tightened REs, same run | 0 | 0 | `make throughput` | `d7785c4` |
 | RTL LLRs against the bit-true model | bit-exact on every test | bit-exact | `make test` | `31e82b3` |
 | hard-decision BER against QRM-MLD, 48,000 vectors per point | no point missed. Neither detector erred at any of the six points, so no ratio is resolved (BER of both below 7.8e-6 to 1.3e-6) | 1.5x at 4x4, 4x at 8x8 | `make accuracy` | `b4b1241` |
 | the two ill-conditioned 8x8 64QAM draws that missed before | bit-exact, and every hard decision equal to the floating-point detector | equal | `make test` (`top_accuracy_draws`) | `31e82b3` |
