@@ -249,6 +249,11 @@ imply. Both changes leave the output of the main simulator unchanged.
      - 4,333 of 4,392 (98.7%)
      - 5,108 of 5,179 (98.6%)
 
+``make coverage`` in the continuous-integration run at commit ``b8a0f00``, over 100 registered
+simulator tests of which 99 added their data (the listed failing test adds none), gave 4,579 of
+4,644 lines (98.6%) and 5,392 of 5,469 branches (98.6%), with every cover point hit. Its
+``report.txt`` gives the unit table and every line left.
+
 In an earlier run over 62 tests, every one of them passing, every cover point was hit except ``c_swap_cap_3``, because the random jobs of
 ``top_lll_random`` drew no swap cap of 3 with their seed. ``top_swap_cap`` has since added a job with
 a cap of 3.

@@ -603,8 +603,9 @@ top-level tests, and rows H-5 to H-10 are its findings.
        live channel entry, which never belongs to an ended job in the block, so they cannot act
        there
      - low
-     - kept as a defence, and exercised by the front-end unit tests that drive ``ended``
-       directly. Listed in the known issues
+     - kept as a defence. The pop of a clean header of an ended job is exercised by the
+       front-end unit tests that drive ``ended`` directly, and the rule for a repaired header of
+       an ended job by no test. Listed in the known issues
      - ``search_fe.test_ended_job``
    * - H-8
      - the front-end unit benches did not drive ``chan_oldest``, and an unknown value let the

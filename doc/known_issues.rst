@@ -111,8 +111,11 @@ Weaknesses found by review or probes
   idle time, is 521 to 609. The tests also hold the time from the event to 2,000 cycles, and a
   PRB with many LLL swaps could pass that bound while the added time stays within it.
 * The loader's rules for an entry of an ended job act only when its header names the oldest
-  live channel entry, which never belongs to an ended job in the block, so only the front-end
-  unit tests, which drive ``ended`` directly, reach them.
+  live channel entry, which never belongs to an ended job in the block. The front-end unit
+  tests, which drive ``ended`` directly, reach the pop of a clean header of an ended job
+  (``search_fe.test_ended_job``). No test reaches the request at once for a repaired header of
+  an ended job or the pop that follows it, and ``make coverage`` at ``b8a0f00`` lists those
+  lines of the search loader as not covered.
 * The synthesis log of ``make synth`` at ``81f3333`` reports 88,568 register bits replaced by
   constants, each a register that no reset sets and that synthesis took to power up with its
   constant value. The registers were not listed or checked one by one. Both netlist tests and

@@ -46,18 +46,19 @@ known-issues list gives every miss with its reason.
 | cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB | 5.785, all 39,312 REs bit-exact | at most 6.0 | `make throughput` | `d7785c4` |
 | preprocessing cycles per PRB, same run | 664.8 | at most 800 | `make throughput` | `d7785c4` |
 | tightened REs, same run | 0 | 0 | `make throughput` | `d7785c4` |
-| RTL LLRs against the bit-true model | bit-exact on every test | bit-exact | `make test` | `31e82b3` |
+| RTL LLRs against the bit-true model | bit-exact on every test | bit-exact | `make test` | `b8a0f00` |
 | hard-decision BER against QRM-MLD, 48,000 vectors per point | no point missed. Neither detector erred at any of the six points, so no ratio is resolved (BER of both below 7.8e-6 to 1.3e-6) | 1.5x at 4x4, 4x at 8x8 | `make accuracy` | `b4b1241` |
-| the two ill-conditioned 8x8 64QAM draws that missed before | bit-exact, and every hard decision equal to the floating-point detector | equal | `make test` (`top_accuracy_draws`) | `31e82b3` |
-| recovery after an abort | at most 1,226 cycles | 2,000 | `make test` | `31e82b3` |
-| recovery after a bad descriptor | 26 cycles | 2,000 | `make test` | `31e82b3` |
-| recovery after a framing error or a buffer parity hit | at most 1,714 cycles added (state-buffer hit with the state buffer full and a 63-swap PRB in tdm_lll) | 2,000 | `make test` | `31e82b3` |
-| recovery after an unreadable or renamed state header | idle 1,029 to 1,032 cycles after the parity event, with fewer cycles than a clean job | 2,000 | `make test` (`top_header_*`) | `23dd77f` |
-| recovery after a repaired state header, recomputed | idle 1,866 cycles after the parity event, 521 to 609 cycles added | 2,000 | `make test` (`top_header_mixed`, `top_header_copy_job`, `top_header_traffic_behind`) | `23dd77f` |
-| recovery after parity hits on two consecutive state entries, counted together | 2,060 cycles added, missed | 2,000 | `make test` (`top_parity_two_entries`) | `31e82b3` |
-| line and branch coverage of the RTL | 98.6 % and 98.6 %, every cover point hit, every test but the listed ones passing under Verilator | 90 % | `make coverage` | `31e82b3` |
-| mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved equivalent, none waived) | 30, at most 2 waived | `make mutants` | `31e82b3` |
-| formal proofs | 15 of 15 pass: 11 unbounded proofs, 2 bounded proofs and 2 cover runs | every proof passes | `make formal` | `31e82b3` |
+| the two ill-conditioned 8x8 64QAM draws that missed before | bit-exact, and every hard decision equal to the floating-point detector | equal | `make test` (`top_accuracy_draws`) | `b8a0f00` |
+| recovery after an abort | at most 1,226 cycles | 2,000 | `make test` | `b8a0f00` |
+| recovery after a bad descriptor | 26 cycles | 2,000 | `make test` | `b8a0f00` |
+| recovery after a framing error or a buffer parity hit | at most 1,714 cycles added (state-buffer hit with the state buffer full and a 63-swap PRB in tdm_lll) | 2,000 | `make test` | `b8a0f00` |
+| recovery after an unreadable or renamed state header | idle 1,029 to 1,032 cycles after the parity event, with fewer cycles than a clean job, and 1,671 for a repaired header of an erased PRB | 2,000 | `make test` (`top_header_*`) | `b8a0f00` |
+| recovery after a repaired state header, recomputed | idle 1,866 cycles after the parity event, 521 to 609 cycles added | 2,000 | `make test` (`top_header_mixed`, `top_header_copy_job`, `top_header_traffic_behind`) | `b8a0f00` |
+| recovery after the channel stream skips a queued job of 8 to 24 PRBs | fewer cycles than the same jobs sent whole (2,484 to 6,978 fewer), and 713 cycles from an abort during the skip to idle | 2,000 | `make test` (`top_framing_ch_skipped_job*`, `top_framing_skipped_job_both`) | `b8a0f00` |
+| recovery after parity hits on two consecutive state entries, counted together | 2,060 cycles added, missed | 2,000 | `make test` (`top_parity_two_entries`) | `b8a0f00` |
+| line and branch coverage of the RTL | 98.6 % and 98.6 %, every cover point hit, every test but the listed ones passing under Verilator | 90 % | `make coverage` | `b8a0f00` |
+| mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved equivalent, none waived) | 30, at most 2 waived | `make mutants` | `b8a0f00` |
+| formal proofs | 15 of 15 pass: 11 unbounded proofs, 2 bounded proofs and 2 cover runs | every proof passes | `make formal` | `b8a0f00` |
 | clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -326.4 ps by static timing, met with 1.3 ps to spare by the layout estimate of synthesis | 1.667 ns | `make synth` | `81f3333` |
 | layout of the 22 unit, sub-unit, lane and row instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 44.4 ps, worst hold slack 9.3 ps, every routed netlist proved equal to its RTL, all 22 at one commit | no negative slack, 0, 0, proved | `make pnr-<unit>` for each instance, then `make pnr-report` | `981ae34` (layout script of `9de89fd`) |
 | synthesized unit netlists of `tdm_out`, `tdm_ctl`, `tdm_ingest`, `tdm_state_buf`: unit test, and reset from unknown values | pass: 8, 11, 2 and 5 cases, every control output known after reset | pass | `make pnr-gate` | `981ae34` |
