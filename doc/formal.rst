@@ -38,12 +38,12 @@ Proofs
      - unbounded, induction depth 2
    * - ``search_stage_order``
      - ``tdm_search_stage``, ``LEVEL`` 1 of ``LEVELS`` 4, ``M_MAX`` 2, context queue of 4
-     - abc pdr
-     - unbounded
+     - smtbmc, Yices
+     - unbounded, induction depth 8
    * - ``search_stage_order_pairs``
      - ``tdm_search_stage``, ``LEVEL`` 1 of ``LEVELS`` 4, ``M_MAX`` 4, context queue of 4
-     - abc pdr
-     - unbounded
+     - smtbmc, Yices
+     - unbounded, induction depth 8
    * - ``search_stage_progress``
      - ``tdm_search_stage``, ``LEVEL`` 1 of ``LEVELS`` 4, ``M_MAX`` 2, context queue of 4
      - smtbmc, Yices
@@ -142,6 +142,16 @@ Every word or token is stamped on input by the harness, and the stamp is checked
    most ``CTX_DEPTH + 2`` tokens are inside a stage (the context queue, its head register and the output
    register), 6 in the stage proof. A token counts as inside from the cycle its last survivor pair is
    accepted.
+
+   The stage proofs also assert the invariants that make the order check inductive, so that the solver
+   does not have to find them: the context queue's count and pointers, the tokens inside as the queue
+   count, its head and the output register less a started token whose later pair is still to come, and
+   the mark of every token held, from its place in that order. The started token is the youngest in the
+   queue, its pair count is at most the last pair of its RE, and its mark is the one that the input held
+   when it started. With these invariants the order is 1-inductive, and both order proofs run by
+   induction at depth 8, so that the base case also reaches the faults listed below. They used ABC's
+   PDR engine before, whose time on ``search_stage_order_pairs`` varied from 99 s to over 15 minutes
+   between runs of the same model file on a loaded machine, so a run could fail on its time limit alone.
 
    For the pipeline, the same checks run with ``LEVELS * 20`` tokens as the bound (two in each elastic
    buffer and 18 in each stage). The pipeline progress proof holds ``tok_o.ready`` high, keeps ``abort``
@@ -320,8 +330,8 @@ to ``build/formal/tmp``, because ABC can hang when the temporary folder has a lo
 Results
 -------
 
-These times were measured with ``make formal JOBS=2`` on a shared machine with 8 cores, while other
-jobs kept its load near 14. The whole run took 4 minutes 48 seconds.
+These times were measured with ``make formal JOBS=4`` on a shared machine with 8 cores, while other
+jobs kept its load near 18.
 
 .. list-table::
    :header-rows: 1
@@ -334,63 +344,63 @@ jobs kept its load near 14. The whole run took 4 minutes 48 seconds.
    * - ``elastic``
      - unbounded
      - pass
-     - 1 s
+     - 3 s
    * - ``fifo_depth1``
      - unbounded
      - pass
-     - 2 s
+     - 3 s
    * - ``fifo_depth3``
      - unbounded
      - pass
-     - 6 s
+     - 12 s
    * - ``fifo_depth3_registered``
      - unbounded
      - pass
-     - 8 s
+     - 14 s
    * - ``fifo_depth4``
      - unbounded
      - pass
-     - 11 s
+     - 18 s
    * - ``fifo_depth4_registered``
      - unbounded
      - pass
-     - 12 s
+     - 17 s
    * - ``search_ctx``
      - unbounded, induction depth 2
      - pass
-     - 4 s
+     - 8 s
    * - ``search_stage_order``
-     - unbounded
+     - unbounded, induction depth 8
      - pass
-     - 19 s
+     - 18 s
    * - ``search_stage_order_pairs``
-     - unbounded
+     - unbounded, induction depth 8
      - pass
-     - 42 s
+     - 25 s
    * - ``search_stage_progress``
      - unbounded, induction depth 35
      - pass
-     - 180 s
+     - 335 s
    * - ``out``
      - unbounded, induction depth 4
      - pass
-     - 18 s
+     - 37 s
    * - ``out_reach``
      - cover, depth 12
      - pass
-     - 3 s
+     - 6 s
    * - ``search_pipe_order``
      - bounded, depth 16
      - pass
-     - 57 s
+     - 120 s
    * - ``search_pipe_progress``
      - bounded, depth 24
      - pass
-     - 86 s
+     - 165 s
    * - ``search_pipe_reach``
      - cover, depth 16
      - pass
-     - 63 s
+     - 117 s
 
 Each harness was also run against a copy of its unit with one fault, and each proof failed:
 

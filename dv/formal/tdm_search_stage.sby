@@ -5,13 +5,15 @@ progress
 
 [options]
 order: mode prove
+order: depth 8
 order_pairs: mode prove
+order_pairs: depth 8
 progress: mode prove
 progress: depth 35
 
 [engines]
-order: abc pdr
-order_pairs: abc pdr
+order: smtbmc yices
+order_pairs: smtbmc yices
 progress: smtbmc yices
 
 [script]

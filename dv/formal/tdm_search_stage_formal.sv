@@ -176,6 +176,71 @@ module tdm_search_stage_formal
     end
   end
 
+  // Invariants of the order check. They tie the mark to its place in the output register, the
+  // head of the context queue or the queue's storage, so that the proof does not have to find them.
+  if (!PROGRESS) begin : g_order
+    localparam int unsigned CTX_PTR_W = $clog2(CTX_DEPTH);
+    localparam int unsigned STORED_W = $clog2(CTX_DEPTH + 1);
+    localparam int unsigned UPPER_W = NUM_LEVELS - 1 - LEVEL;
+    localparam int unsigned LOWER_W = (LEVEL > 0) ? LEVEL : 1;
+    localparam int unsigned MARK_BIT = $bits(tdm_re_flags_t) + $bits(tdm_prb_flags_t) + C_W
+                                     + LOWER_W * VAL_W + CNT_W + MAX_M * UPPER_W * SYM_W;
+
+    logic pending;
+    logic past_mark;
+    logic [HELD_W-1:0] leading;
+    logic [CTX_PTR_W-1:0] offset;
+    logic [HELD_W-1:0] place;
+    logic stored_mark;
+
+    // Keep the mark that a started token took into the queue
+    always_ff @(posedge clk) begin
+      past_mark <= mark;
+    end
+
+    // A token whose later pairs still issue is in the queue but not yet taken
+    assign pending = u_stage.pair != '0;
+    assign leading = HELD_W'(out_valid) + HELD_W'(u_stage.u_ctx.head_valid);
+
+    always_comb begin
+      if (started && rst_n) begin
+        assert (u_stage.ctx_in[MARK_BIT] == u_stage.ctx_in.re_idx[0]);
+        assert (u_stage.u_ctx.stored <= STORED_W'(CTX_DEPTH));
+        assert (u_stage.u_ctx.write_ptr == CTX_PTR_W'(u_stage.u_ctx.read_ptr
+                                                       + CTX_PTR_W'(u_stage.u_ctx.stored)));
+        assert (32'(held) + 32'(pending) == 32'(u_stage.u_ctx.stored) + 32'(u_stage.u_ctx.head_valid)
+                                            + 32'(out_valid));
+        if (out_valid) begin
+          assert (marked_out == (tracking && ahead == '0));
+        end
+        if (u_stage.u_ctx.head_valid) begin
+          assert (u_stage.ctx_out.re_idx[0] == (tracking && ahead == HELD_W'(out_valid)));
+        end
+        if (pending) begin
+          assert (past_stall);
+          assert (u_stage.pair <= u_stage.last_pair);
+          assert (u_stage.u_ctx.stored != '0);
+        end
+        for (int unsigned entry = 0; entry < CTX_DEPTH; entry++) begin
+          offset = CTX_PTR_W'(CTX_PTR_W'(entry) - u_stage.u_ctx.read_ptr);
+          place = leading + HELD_W'(offset);
+          stored_mark = u_stage.u_ctx.u_ram.g_model.storage[entry][MARK_BIT];
+          if (32'(offset) < 32'(u_stage.u_ctx.stored)) begin
+            if (place < held) begin
+              assert (stored_mark == (tracking && ahead == place));
+            end else begin
+              assert (pending);
+              assert (stored_mark == past_mark);
+              if (stored_mark) begin
+                assert (!tracking);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
   // Progress with the output ready: a token inside leaves within PATIENCE cycles
   if (PROGRESS) begin : g_progress
     logic [WAIT_W-1:0] waited;
