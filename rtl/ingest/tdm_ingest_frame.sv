@@ -128,33 +128,24 @@ module tdm_ingest_frame
             end
           end else if (hold) begin
             beat_ready = 1'b0;
-          end else if (head_valid && beat_tag == head_job.tag) begin
-            head_pop = 1'b1;
-            job_next = head_job;
-            job_active_next = 1'b1;
-            last_prb_next = head_last;
-            next_prb_next = head_job.first_prb;
-            first_pending_next = 1'b1;
-            hunt_next = 1'b0;
-            state_next = ST_WAIT_PRB;
           end else if (!head_valid) begin
             // A start with no job queued is dropped silently
             beat_ready = !head_pending;
-          end else if (hunt) begin
-            beat_ready = 1'b1;
-          end else if (later_match) begin
-            // Start the job ahead of the tagged one at once and erase all of it, keeping the beat.
-            // Its erased records hold channel entries, which only its REs can free once it has
-            // started, so a long job would otherwise wait for entries forever.
-            fault = 1'b1;
+          end else if (beat_tag == head_job.tag || (!hunt && later_match)) begin
+            // A later job's tag starts the job ahead of it at once, erases all of it and keeps
+            // the beat. Its erased records hold channel entries, which only its REs can free once
+            // it has started, so a long job would otherwise wait for entries forever.
+            fault = (beat_tag != head_job.tag);
             head_pop = 1'b1;
             job_next = head_job;
             job_active_next = 1'b1;
             last_prb_next = head_last;
             next_prb_next = head_job.first_prb;
-            first_pending_next = 1'b0;
+            first_pending_next = (beat_tag == head_job.tag);
             hunt_next = 1'b0;
             state_next = ST_WAIT_PRB;
+          end else if (hunt) begin
+            beat_ready = 1'b1;
           end else begin
             // A tag this stream may not start
             fault = 1'b1;
