@@ -25,22 +25,16 @@ module tdm_qr_column_row
 
   localparam int unsigned UPD_SHIFT = 16;
   localparam int unsigned UPD_PROD_W = VAL_W + PROJ_W;
+  localparam int unsigned UPD_SUM_W = UPD_PROD_W + 1;
   localparam int unsigned UPD_W = UPD_PROD_W + 2 - UPD_SHIFT;
   localparam int unsigned NEW_W = UPD_W + 1;
-  localparam logic signed [UPD_PROD_W:0] UPD_ROUND = 1 << (UPD_SHIFT - 1);
-  localparam int unsigned SPLIT_W = VAL_W / 2;
-  localparam int unsigned PART_W = VAL_W + SPLIT_W + 1;
-  localparam int unsigned PROJ_PART_W = PROJ_W + SPLIT_W + 1;
+  localparam logic signed [UPD_SUM_W-1:0] UPD_ROUND = 1 << (UPD_SHIFT - 1);
+  localparam int unsigned PRODUCTS = 4;
 
-  typedef logic signed [UPD_PROD_W:0] pair_t;
-  typedef logic signed [DOT_W-1:0] dot_t;
+  typedef logic signed [UPD_SUM_W-1:0] pair_t;
+  typedef logic signed [VAL_W-1:0] value_t;
   typedef logic signed [PROJ_W-1:0] projection_t;
-  typedef logic signed [PROJ_PART_W-1:0] projection_part_t;
-  typedef projection_part_t [1:0] projection_pair_t;
   typedef logic signed [UPD_W-1:0] correction_t;
-  typedef logic signed [PART_W-1:0] part_t;
-  typedef part_t [1:0] part_pair_t;
-  typedef logic signed [NORM_W:0] square_t;
 
   function automatic logic signed [VAL_W-1:0] clamp(input logic signed [NEW_W-1:0] value);
     if (value > NEW_W'((1 << (VAL_W - 1)) - 1)) begin
@@ -49,31 +43,6 @@ module tdm_qr_column_row
       return VAL_W'(-(1 << (VAL_W - 1)));
     end
     return VAL_W'(value);
-  endfunction
-
-  // Split the second operand, so that each product is two narrow ones summed in the next stage
-  function automatic part_pair_t split_product(input logic signed [VAL_W-1:0] first,
-                                               input logic signed [VAL_W-1:0] second);
-    split_product[0] = part_t'(first) * part_t'({1'b0, second[SPLIT_W-1:0]});
-    split_product[1] = part_t'(first) * part_t'(signed'(second[VAL_W-1:SPLIT_W]));
-  endfunction
-
-  function automatic projection_pair_t split_update(input projection_t first,
-                                                    input logic signed [VAL_W-1:0] second);
-    split_update[0] = projection_part_t'(first) * projection_part_t'({1'b0, second[SPLIT_W-1:0]});
-    split_update[1] = projection_part_t'(first) * projection_part_t'(signed'(second[VAL_W-1:SPLIT_W]));
-  endfunction
-
-  function automatic pair_t join_update(input projection_pair_t parts);
-    return (pair_t'(parts[1]) <<< SPLIT_W) + pair_t'(parts[0]);
-  endfunction
-
-  function automatic dot_t join_parts(input part_pair_t parts);
-    return (dot_t'(parts[1]) <<< SPLIT_W) + dot_t'(parts[0]);
-  endfunction
-
-  function automatic square_t join_square(input part_pair_t parts);
-    return (square_t'(parts[1]) <<< SPLIT_W) + square_t'(parts[0]);
   endfunction
 
   // Register the issued entry, and copy q for each group of multipliers
@@ -95,31 +64,74 @@ module tdm_qr_column_row
     end
   end
 
-  // Partial products of conj(q) and the column
-  part_pair_t [3:0] dot_part;
+  // Products of conj(q) and the column, kept as a sum and a carry word each. The carry-propagating
+  // add waits for the next stage, because a product and its add do not fit in one cycle.
+  typedef struct packed {
+    logic [DOT_W-1:0] sum;
+    logic [DOT_W-1:0] carry;
+  } dot_save_t;
 
-  always_ff @(posedge clk) begin
-    dot_part[0] <= split_product(unit_dot.re, column.re);
-    dot_part[1] <= split_product(unit_dot.im, column.im);
-    dot_part[2] <= split_product(unit_dot.re, column.im);
-    dot_part[3] <= split_product(unit_dot.im, column.re);
+  value_t [PRODUCTS-1:0] dot_first;
+  value_t [PRODUCTS-1:0] dot_second;
+  dot_save_t [PRODUCTS-1:0] dot_product;
+  dot_save_t [PRODUCTS-1:0] dot_part;
+
+  assign dot_first = {unit_dot.im, unit_dot.re, unit_dot.im, unit_dot.re};
+  assign dot_second = {column.re, column.im, column.im, column.re};
+
+  for (genvar product = 0; product < PRODUCTS; product++) begin : g_dot
+    tdm_qr_product #(
+      .FIRST_W (VAL_W),
+      .SECOND_W(VAL_W),
+      .SUM_W   (DOT_W)
+    ) u_product (
+      .first (dot_first[product]),
+      .second(dot_second[product]),
+      .sum   (dot_product[product].sum),
+      .carry (dot_product[product].carry)
+    );
   end
 
-  // Sum the parts
   always_ff @(posedge clk) begin
-    dot_re <= join_parts(dot_part[0]) + join_parts(dot_part[1]);
-    dot_im <= join_parts(dot_part[2]) - join_parts(dot_part[3]);
+    dot_part <= dot_product;
   end
 
-  // Partial products of q and the projection, with the column read again
-  projection_pair_t [3:0] update_part;
+  // Sum the words, modulo 2^DOT_W as the products
+  always_ff @(posedge clk) begin
+    dot_re <= dot_part[0].sum + dot_part[0].carry + dot_part[1].sum + dot_part[1].carry;
+    dot_im <= dot_part[2].sum + dot_part[2].carry - dot_part[3].sum - dot_part[3].carry;
+  end
+
+  // Products of q and the projection in the same form, with the column read again
+  typedef struct packed {
+    logic [UPD_SUM_W-1:0] sum;
+    logic [UPD_SUM_W-1:0] carry;
+  } update_save_t;
+
+  projection_t [PRODUCTS-1:0] update_first;
+  value_t [PRODUCTS-1:0] update_second;
+  update_save_t [PRODUCTS-1:0] update_product;
+  update_save_t [PRODUCTS-1:0] update_part;
   tdm_cval_t update_column;
 
+  assign update_first = {projection_re, projection_im, projection_im, projection_re};
+  assign update_second = {unit_update.im, unit_update.re, unit_update.im, unit_update.re};
+
+  for (genvar product = 0; product < PRODUCTS; product++) begin : g_update
+    tdm_qr_product #(
+      .FIRST_W (PROJ_W),
+      .SECOND_W(VAL_W),
+      .SUM_W   (UPD_SUM_W)
+    ) u_product (
+      .first (update_first[product]),
+      .second(update_second[product]),
+      .sum   (update_product[product].sum),
+      .carry (update_product[product].carry)
+    );
+  end
+
   always_ff @(posedge clk) begin
-    update_part[0] <= split_update(projection_re, unit_update.re);
-    update_part[1] <= split_update(projection_im, unit_update.im);
-    update_part[2] <= split_update(projection_im, unit_update.re);
-    update_part[3] <= split_update(projection_re, unit_update.im);
+    update_part <= update_product;
     update_column <= update_data;
   end
 
@@ -128,8 +140,10 @@ module tdm_qr_column_row
   tdm_cval_t round_column;
 
   always_ff @(posedge clk) begin
-    correction[0] <= UPD_W'((join_update(update_part[0]) - join_update(update_part[1]) + UPD_ROUND) >>> UPD_SHIFT);
-    correction[1] <= UPD_W'((join_update(update_part[2]) + join_update(update_part[3]) + UPD_ROUND) >>> UPD_SHIFT);
+    correction[0] <= UPD_W'((pair_t'(update_part[0].sum) + pair_t'(update_part[0].carry) - pair_t'(update_part[1].sum)
+                             - pair_t'(update_part[1].carry) + UPD_ROUND) >>> UPD_SHIFT);
+    correction[1] <= UPD_W'((pair_t'(update_part[2].sum) + pair_t'(update_part[2].carry) + pair_t'(update_part[3].sum)
+                             + pair_t'(update_part[3].carry) + UPD_ROUND) >>> UPD_SHIFT);
     round_column <= update_column;
   end
 
@@ -143,17 +157,38 @@ module tdm_qr_column_row
     end
   end
 
-  // Partial products of the squares
-  part_pair_t [1:0] square_part;
+  // Squares in the same form
+  typedef struct packed {
+    logic [NORM_W-1:0] sum;
+    logic [NORM_W-1:0] carry;
+  } square_save_t;
 
-  always_ff @(posedge clk) begin
-    square_part[0] <= split_product(new_value.re, new_value.re);
-    square_part[1] <= split_product(new_value.im, new_value.im);
+  value_t [1:0] square_value;
+  square_save_t [1:0] square_product;
+  square_save_t [1:0] square_part;
+
+  assign square_value = {new_value.im, new_value.re};
+
+  for (genvar part = 0; part < 2; part++) begin : g_square
+    tdm_qr_product #(
+      .FIRST_W (VAL_W),
+      .SECOND_W(VAL_W),
+      .SUM_W   (NORM_W)
+    ) u_product (
+      .first (square_value[part]),
+      .second(square_value[part]),
+      .sum   (square_product[part].sum),
+      .carry (square_product[part].carry)
+    );
   end
 
-  // Sum the parts of both squares
   always_ff @(posedge clk) begin
-    square <= NORM_W'(join_square(square_part[0]) + join_square(square_part[1]));
+    square_part <= square_product;
+  end
+
+  // Sum the words of both squares
+  always_ff @(posedge clk) begin
+    square <= square_part[0].sum + square_part[0].carry + square_part[1].sum + square_part[1].carry;
   end
 
 endmodule
