@@ -156,18 +156,19 @@ module tdm_qr_load
   assign sample = chan_rd.rdata;
   assign pair = receive_address[PAIR_W-1:0];
 
-  // Look up the scales of the next word ahead, so that they wait in a register with the word
+  // Look up the scales of the next word ahead, so that they wait in a register with the word. The
+  // scales are read from the registered modulations alone, to keep the start of a PRB off this path.
+  // The first word of a load is the noise variance, which takes no scale, and every later word
+  // arrives at least a cycle after the modulations are registered.
   logic [INDEX_W-1:0] next_index;
   logic [PAIR_W-1:0] next_pair;
-  tdm_mod_e [MAX_LAYERS-1:0] next_mods;
 
-  assign next_index = start ? '0 : (accept ? receive_index + 1'b1 : receive_index);
+  assign next_index = accept ? receive_index + 1'b1 : receive_index;
   assign next_pair = word_address(next_index)[PAIR_W-1:0];
-  assign next_mods = start ? mods : mods_reg;
 
   always_ff @(posedge clk) begin
-    factor[0] <= mod_scale(next_mods[2*next_pair]);
-    factor[1] <= mod_scale(next_mods[2*next_pair+1]);
+    factor[0] <= mod_scale(mods_reg[2*next_pair]);
+    factor[1] <= mod_scale(mods_reg[2*next_pair+1]);
   end
 
   always_ff @(posedge clk) begin
