@@ -124,6 +124,7 @@ module tdm_qr
   logic take_replay;
   logic take_new;
   tdm_prb_info_t taken;
+  logic [SEQ_W-1:0] offered_seq;
   logic taken_dead;
   logic abandon;
   logic finish_fire;
@@ -190,7 +191,10 @@ module tdm_qr
     end
   end
 
-  assign taken_dead = ctl.ended[taken.job.seq] || (take_replay && list_dead);
+  // A replayed PRB has the end of its job looked up by the list, which keeps the job table off the
+  // path from the list head
+  assign offered_seq = take_recompute ? recompute_data.job.seq : prb_data.job.seq;
+  assign taken_dead = take_replay ? list_dead : ctl.ended[offered_seq];
 
   // A recompute drops every result that has no state slot yet, here and in tdm_lll, apart from
   // an entry that tdm_lll has started to write

@@ -44,6 +44,7 @@ module tdm_qr_list
   logic list_match;
   logic list_keep;
   logic [LIST_COUNT_W-1:0] list_kept;
+  logic [LIST_DEPTH-1:0] list_ended;
 
   assign list_next = list_head + LIST_W'(list_issued);
   assign list_tail = list_head + LIST_W'(list_count);
@@ -53,7 +54,7 @@ module tdm_qr_list
     next_info.flags.recomputed = 1'b1;
   end
 
-  assign next_dead = list_dead[list_next];
+  assign next_dead = list_dead[list_next] || list_ended[list_next];
   assign pending = (list_issued != list_count);
   assign full = (list_count == LIST_COUNT_W'(LIST_DEPTH));
   assign match = list_match;
@@ -94,6 +95,11 @@ module tdm_qr_list
     assign list_used[slot] = (LIST_COUNT_W'(offset) < list_count);
   end
 
+  // Look up the end of every entry's job, so that the job table is read before the head selects an entry
+  for (genvar slot = 0; slot < LIST_DEPTH; slot++) begin : g_list_ended
+    assign list_ended[slot] = ended[list_info[slot].job.seq];
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       list_head <= '0;
@@ -119,7 +125,7 @@ module tdm_qr_list
       for (int slot = 0; slot < LIST_DEPTH; slot++) begin
         if (push && list_tail == LIST_W'(slot)) begin
           list_dead[slot] <= 1'b0;
-        end else if (list_used[slot] && ended[list_info[slot].job.seq]) begin
+        end else if (list_used[slot] && list_ended[slot]) begin
           list_dead[slot] <= 1'b1;
         end
       end
