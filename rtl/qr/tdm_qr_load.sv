@@ -32,23 +32,19 @@ module tdm_qr_load
   localparam int unsigned PROD_W = IN_W + 17;
   localparam int unsigned SCALE_SHIFT = 14;
   localparam int unsigned FACTOR_W = 16;
-  localparam int unsigned SPLIT_W = FACTOR_W / 2;
-  localparam int unsigned PART_W = IN_W + SPLIT_W + 1;
+  localparam int unsigned PRODUCTS = 4;
   localparam logic signed [PROD_W-1:0] SCALE_ROUND = PROD_W'(1 << (SCALE_SHIFT - 1));
 
   typedef logic signed [PROD_W-1:0] product_t;
-  typedef logic signed [PART_W-1:0] part_t;
-  typedef part_t [1:0] part_pair_t;
 
-  // Split the scale, so that each product is two narrow ones summed in the next stage
-  function automatic part_pair_t split_product(input logic signed [IN_W-1:0] value,
-                                               input logic [FACTOR_W-1:0] scale);
-    split_product[0] = part_t'(value) * part_t'({1'b0, scale[SPLIT_W-1:0]});
-    split_product[1] = part_t'(value) * part_t'({1'b0, scale[FACTOR_W-1:SPLIT_W]});
-  endfunction
+  // Products kept as a sum and a carry word, added at PROD_W bits in the next stage
+  typedef struct packed {
+    logic [PROD_W-1:0] sum;
+    logic [PROD_W-1:0] carry;
+  } save_t;
 
-  function automatic product_t join_parts(input part_pair_t parts);
-    return (product_t'(parts[1]) <<< SPLIT_W) + product_t'(parts[0]);
+  function automatic product_t join_parts(input save_t parts);
+    return product_t'(parts.sum + parts.carry);
   endfunction
 
   // The noise variance is read first so that its square root overlaps the matrix
@@ -199,13 +195,30 @@ module tdm_qr_load
     end
   end
 
-  // Multiply by the layer scale in two partial products
+  // Multiply by the layer scale, the scale taken as a signed operand one bit wider
   logic scale_valid;
   logic scale_last;
   logic [ANT_W-1:0] scale_antenna;
   logic [PAIR_W-1:0] scale_pair;
   logic [1:0] scale_used;
-  part_pair_t [3:0] scale_part;
+  logic [PRODUCTS-1:0][IN_W-1:0] scale_first;
+  save_t [PRODUCTS-1:0] scale_product;
+  save_t [PRODUCTS-1:0] scale_part;
+
+  assign scale_first = hold_sample;
+
+  for (genvar term = 0; term < PRODUCTS; term++) begin : g_product
+    tdm_qr_product #(
+      .FIRST_W (IN_W),
+      .SECOND_W(FACTOR_W + 1),
+      .SUM_W   (PROD_W)
+    ) u_product (
+      .first (scale_first[term]),
+      .second({1'b0, hold_factor[term/2]}),
+      .sum   (scale_product[term].sum),
+      .carry (scale_product[term].carry)
+    );
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -223,10 +236,7 @@ module tdm_qr_load
       scale_pair <= hold_pair;
       scale_used <= hold_used;
     end
-    for (int part = 0; part < 2; part++) begin
-      scale_part[2*part] <= split_product(hold_sample[part].re, hold_factor[part]);
-      scale_part[2*part+1] <= split_product(hold_sample[part].im, hold_factor[part]);
-    end
+    scale_part <= scale_product;
   end
 
   // Round and clear the unused layers. No saturation is needed, because |h| c stays below 92,683.

@@ -33,8 +33,7 @@ module tdm_qr_noise
   localparam int unsigned SQUARE_W = 2 * RCP_MANT_W;
   localparam logic [SQUARE_W-1:0] SQUARE_ROUND = 1 << 14;
   localparam int unsigned OPERAND_W = 16;
-  localparam int unsigned SPLIT_W = OPERAND_W / 2;
-  localparam int unsigned PART_W = OPERAND_W + SPLIT_W;
+  localparam int unsigned PRODUCTS = 4;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -44,23 +43,19 @@ module tdm_qr_noise
     ST_DONE
   } state_e;
 
-  typedef logic [PART_W-1:0] part_t;
-  typedef part_t [1:0] part_pair_t;
+  // Products kept as a sum and a carry word, added at SCALED_W bits in the next stage
+  typedef struct packed {
+    logic [SCALED_W-1:0] sum;
+    logic [SCALED_W-1:0] carry;
+  } save_t;
 
-  // Split the second operand, so that each product is two narrow ones summed in the next stage
-  function automatic part_pair_t split_product(input logic [OPERAND_W-1:0] first,
-                                               input logic [OPERAND_W-1:0] second);
-    split_product[0] = part_t'(first) * part_t'(second[SPLIT_W-1:0]);
-    split_product[1] = part_t'(first) * part_t'(second[OPERAND_W-1:SPLIT_W]);
-  endfunction
-
-  function automatic logic [SCALED_W-1:0] join_parts(input part_pair_t parts);
-    return (SCALED_W'(parts[1]) << SPLIT_W) + SCALED_W'(parts[0]);
+  function automatic logic [SCALED_W-1:0] join_parts(input save_t parts);
+    return parts.sum + parts.carry;
   endfunction
 
   state_e state;
-  part_pair_t sig_part;
-  part_pair_t square_part;
+  save_t sig_part;
+  save_t square_part;
   logic [RCP_MANT_W-1:0] square;
   logic [RCP_MANT_W-1:0] mant_reg;
   logic [EXP_W-1:0] exp_reg;
@@ -74,10 +69,30 @@ module tdm_qr_noise
   logic scaled_valid;
   logic scaled_last;
   logic [LAYER_INDEX_W-1:0] scaled_index;
-  part_pair_t sig_scaled_part;
-  part_pair_t reg_scaled_part;
+  save_t sig_scaled_part;
+  save_t reg_scaled_part;
+  logic [PRODUCTS-1:0][OPERAND_W-1:0] product_first;
+  logic [PRODUCTS-1:0][OPERAND_W-1:0] product_second;
+  save_t [PRODUCTS-1:0] product;
   logic [SCALED_W-1:0] sig_scaled;
   logic [SCALED_W-1:0] reg_scaled;
+
+  // Multiply the unsigned operands as signed ones one bit wider
+  assign product_first = {nvar, sig, mant_reg, nvar};
+  assign product_second = {scale_sq, scale, mant_reg, mant_reg};
+
+  for (genvar term = 0; term < PRODUCTS; term++) begin : g_product
+    tdm_qr_product #(
+      .FIRST_W (OPERAND_W + 1),
+      .SECOND_W(OPERAND_W + 1),
+      .SUM_W   (SCALED_W)
+    ) u_product (
+      .first ({1'b0, product_first[term]}),
+      .second({1'b0, product_second[term]}),
+      .sum   (product[term].sum),
+      .carry (product[term].carry)
+    );
+  end
 
   // Sequence: the root products, sigma, then one layer a cycle
   always_ff @(posedge clk) begin
@@ -122,8 +137,8 @@ module tdm_qr_noise
   end
 
   always_ff @(posedge clk) begin
-    sig_part <= split_product(nvar, mant_reg);
-    square_part <= split_product(mant_reg, mant_reg);
+    sig_part <= product[0];
+    square_part <= product[1];
   end
 
   // Round sigma and the squared root
@@ -169,8 +184,8 @@ module tdm_qr_noise
 
   // Scale sigma and the variance per layer
   always_ff @(posedge clk) begin
-    sig_scaled_part <= split_product(sig, scale);
-    reg_scaled_part <= split_product(nvar, scale_sq);
+    sig_scaled_part <= product[2];
+    reg_scaled_part <= product[3];
     scaled_index <= select_index;
   end
 
