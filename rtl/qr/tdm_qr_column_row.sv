@@ -64,8 +64,10 @@ module tdm_qr_column_row
     end
   end
 
-  // Products of conj(q) and the column, kept as a sum and a carry word each. The carry-propagating
-  // add waits for the next stage, because a product and its add do not fit in one cycle.
+  // Products of conj(q) and the column, kept as a sum and a carry word each and compressed pairwise
+  // into the two words of each output. The carry-propagating add waits for the next stage, because a
+  // product and its add do not fit in one cycle. A subtracted product enters as the complement of
+  // both its words, and the two carry_in bits add the two that complete the negation.
   typedef struct packed {
     logic [DOT_W-1:0] sum;
     logic [DOT_W-1:0] carry;
@@ -74,7 +76,8 @@ module tdm_qr_column_row
   value_t [PRODUCTS-1:0] dot_first;
   value_t [PRODUCTS-1:0] dot_second;
   dot_save_t [PRODUCTS-1:0] dot_product;
-  dot_save_t [PRODUCTS-1:0] dot_part;
+  dot_save_t [1:0] dot_word;
+  dot_save_t [1:0] dot_part;
 
   assign dot_first = {unit_dot.im, unit_dot.re, unit_dot.im, unit_dot.re};
   assign dot_second = {column.re, column.im, column.im, column.re};
@@ -92,14 +95,32 @@ module tdm_qr_column_row
     );
   end
 
+  tdm_qr_compress #(
+    .WIDTH(DOT_W)
+  ) u_dot_re (
+    .word    ({dot_product[1].carry, dot_product[1].sum, dot_product[0].carry, dot_product[0].sum}),
+    .carry_in(2'b00),
+    .sum     (dot_word[0].sum),
+    .carry   (dot_word[0].carry)
+  );
+
+  tdm_qr_compress #(
+    .WIDTH(DOT_W)
+  ) u_dot_im (
+    .word    ({~dot_product[3].carry, ~dot_product[3].sum, dot_product[2].carry, dot_product[2].sum}),
+    .carry_in(2'b11),
+    .sum     (dot_word[1].sum),
+    .carry   (dot_word[1].carry)
+  );
+
   always_ff @(posedge clk) begin
-    dot_part <= dot_product;
+    dot_part <= dot_word;
   end
 
-  // Sum the words, modulo 2^DOT_W as the products
+  // Add the words, modulo 2^DOT_W as the products
   always_ff @(posedge clk) begin
-    dot_re <= dot_part[0].sum + dot_part[0].carry + dot_part[1].sum + dot_part[1].carry;
-    dot_im <= dot_part[2].sum + dot_part[2].carry - dot_part[3].sum - dot_part[3].carry;
+    dot_re <= dot_part[0].sum + dot_part[0].carry;
+    dot_im <= dot_part[1].sum + dot_part[1].carry;
   end
 
   // Products of q and the projection in the same form, with the column read again
@@ -111,7 +132,8 @@ module tdm_qr_column_row
   projection_t [PRODUCTS-1:0] update_first;
   value_t [PRODUCTS-1:0] update_second;
   update_save_t [PRODUCTS-1:0] update_product;
-  update_save_t [PRODUCTS-1:0] update_part;
+  update_save_t [1:0] update_word;
+  update_save_t [1:0] update_part;
   tdm_cval_t update_column;
 
   assign update_first = {projection_re, projection_im, projection_im, projection_re};
@@ -130,8 +152,26 @@ module tdm_qr_column_row
     );
   end
 
+  tdm_qr_compress #(
+    .WIDTH(UPD_SUM_W)
+  ) u_update_re (
+    .word    ({~update_product[1].carry, ~update_product[1].sum, update_product[0].carry, update_product[0].sum}),
+    .carry_in(2'b11),
+    .sum     (update_word[0].sum),
+    .carry   (update_word[0].carry)
+  );
+
+  tdm_qr_compress #(
+    .WIDTH(UPD_SUM_W)
+  ) u_update_im (
+    .word    ({update_product[3].carry, update_product[3].sum, update_product[2].carry, update_product[2].sum}),
+    .carry_in(2'b00),
+    .sum     (update_word[1].sum),
+    .carry   (update_word[1].carry)
+  );
+
   always_ff @(posedge clk) begin
-    update_part <= update_product;
+    update_part <= update_word;
     update_column <= update_data;
   end
 
@@ -140,10 +180,10 @@ module tdm_qr_column_row
   tdm_cval_t round_column;
 
   always_ff @(posedge clk) begin
-    correction[0] <= UPD_W'((pair_t'(update_part[0].sum) + pair_t'(update_part[0].carry) - pair_t'(update_part[1].sum)
-                             - pair_t'(update_part[1].carry) + UPD_ROUND) >>> UPD_SHIFT);
-    correction[1] <= UPD_W'((pair_t'(update_part[2].sum) + pair_t'(update_part[2].carry) + pair_t'(update_part[3].sum)
-                             + pair_t'(update_part[3].carry) + UPD_ROUND) >>> UPD_SHIFT);
+    for (int part = 0; part < 2; part++) begin
+      correction[part] <= UPD_W'((pair_t'(update_part[part].sum) + pair_t'(update_part[part].carry) + UPD_ROUND)
+                                 >>> UPD_SHIFT);
+    end
     round_column <= update_column;
   end
 
@@ -165,7 +205,8 @@ module tdm_qr_column_row
 
   value_t [1:0] square_value;
   square_save_t [1:0] square_product;
-  square_save_t [1:0] square_part;
+  square_save_t square_word;
+  square_save_t square_part;
 
   assign square_value = {new_value.im, new_value.re};
 
@@ -182,13 +223,22 @@ module tdm_qr_column_row
     );
   end
 
+  tdm_qr_compress #(
+    .WIDTH(NORM_W)
+  ) u_square (
+    .word    ({square_product[1].carry, square_product[1].sum, square_product[0].carry, square_product[0].sum}),
+    .carry_in(2'b00),
+    .sum     (square_word.sum),
+    .carry   (square_word.carry)
+  );
+
   always_ff @(posedge clk) begin
-    square_part <= square_product;
+    square_part <= square_word;
   end
 
-  // Sum the words of both squares
+  // Add the words of both squares
   always_ff @(posedge clk) begin
-    square <= square_part[0].sum + square_part[0].carry + square_part[1].sum + square_part[1].carry;
+    square <= square_part.sum + square_part.carry;
   end
 
 endmodule
