@@ -155,11 +155,12 @@ module tdm_qr_load
   // Look up the scales of the next word ahead, so that they wait in a register with the word. The
   // scales are read from the registered modulations alone, to keep the start of a PRB off this path.
   // The first word of a load is the noise variance, which takes no scale, and every later word
-  // arrives at least a cycle after the modulations are registered.
+  // arrives at least a cycle after the modulations are registered. The clear is left out too, because
+  // no word is accepted after it until the next start.
   logic [INDEX_W-1:0] next_index;
   logic [PAIR_W-1:0] next_pair;
 
-  assign next_index = accept ? receive_index + 1'b1 : receive_index;
+  assign next_index = (returned && receiving) ? receive_index + 1'b1 : receive_index;
   assign next_pair = word_address(next_index)[PAIR_W-1:0];
 
   always_ff @(posedge clk) begin
