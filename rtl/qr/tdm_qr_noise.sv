@@ -153,11 +153,31 @@ module tdm_qr_noise
     end
   end
 
-  // Form the gain
+  // Form the gain, the product in the first row cycle and its add in the second
+  logic [GAIN_MANT_W-1:0] gain_sum;
+  logic [GAIN_MANT_W-1:0] gain_carry;
+  logic [GAIN_MANT_W-1:0] gain_sum_reg;
+  logic [GAIN_MANT_W-1:0] gain_carry_reg;
+
+  tdm_qr_product #(
+    .FIRST_W (RCP_MANT_W + 1),
+    .SECOND_W(SCALE_W + 1),
+    .SUM_W   (GAIN_MANT_W)
+  ) u_gain (
+    .first ({1'b0, square}),
+    .second({1'b0, llr_scale}),
+    .sum   (gain_sum),
+    .carry (gain_carry)
+  );
+
   always_ff @(posedge clk) begin
     if (state == ST_ROWS && index == '0) begin
-      gain.mant <= GAIN_MANT_W'(square) * GAIN_MANT_W'(llr_scale);
+      gain_sum_reg <= gain_sum;
+      gain_carry_reg <= gain_carry;
       gain.shift <= GAIN_SHIFT_W'(GAIN_BASE + 2 * int'(exp_reg));
+    end
+    if (state == ST_ROWS && index == LAYER_INDEX_W'(1)) begin
+      gain.mant <= gain_sum_reg + gain_carry_reg;
     end
   end
 
