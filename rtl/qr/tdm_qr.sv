@@ -491,7 +491,6 @@ module tdm_qr
     .root_mant(root_out_mant),
     .root_exp(root_out_exp),
     .root_norm(root_out_norm),
-    .sum(state == ST_SUM),
     .round(state == ST_ROUND),
     .unit(unit),
     .diag(diag_value),

@@ -14,7 +14,6 @@ module tdm_qr_scale
   input  logic [ RCP_MANT_W-1:0]   root_mant,
   input  logic [      EXP_W-1:0]   root_exp,
   input  logic [ROOT_NORM_W-1:0]   root_norm,
-  input  logic                     sum,
   input  logic                     round,
   output tdm_cval_t [    ROWS-1:0] unit,
   output logic [      VAL_W-1:0]   diag,
@@ -82,17 +81,16 @@ module tdm_qr_scale
     diag_part[1] <= DIAG_PART_W'(norm_reg) * DIAG_PART_W'(mant_copy[0][RCP_MANT_W-1:SPLIT_W]);
   end
 
-  // Sum the partial products
+  // Sum the partial products in every cycle. The sums are read only when the root and the pivot have
+  // been steady for two cycles, and an enable here would put a multiplexer on the path of the adders.
   always_ff @(posedge clk) begin
-    if (sum) begin
-      for (int row = 0; row < ROWS; row++) begin
-        for (int part = 0; part < 2; part++) begin
-          unit_product[row][part] <= (unit_product_t'(unit_part[row][part][1]) <<< SPLIT_W)
-                                     + unit_product_t'(unit_part[row][part][0]);
-        end
+    for (int row = 0; row < ROWS; row++) begin
+      for (int part = 0; part < 2; part++) begin
+        unit_product[row][part] <= (unit_product_t'(unit_part[row][part][1]) <<< SPLIT_W)
+                                   + unit_product_t'(unit_part[row][part][0]);
       end
-      diag_product <= (DIAG_PROD_W'(diag_part[1]) << SPLIT_W) + DIAG_PROD_W'(diag_part[0]);
     end
+    diag_product <= (DIAG_PROD_W'(diag_part[1]) << SPLIT_W) + DIAG_PROD_W'(diag_part[0]);
   end
 
   // Round the unit column, the diagonal and its reciprocal. Neither saturates: an entry of q stays below
