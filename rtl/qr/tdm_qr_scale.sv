@@ -24,16 +24,20 @@ module tdm_qr_scale
   localparam int unsigned DIAG_PROD_W = ROOT_NORM_W + RCP_MANT_W;
   localparam int unsigned RCP_BIAS = 14;
   localparam int unsigned DIAG_BASE = 30;
-  localparam int unsigned SPLIT_W = RCP_MANT_W / 2;
-  localparam int unsigned UNIT_PART_W = VAL_W + SPLIT_W + 1;
-  localparam int unsigned DIAG_PART_W = ROOT_NORM_W + SPLIT_W;
   localparam int unsigned MANT_COPIES = 4;
 
   typedef logic signed [UNIT_PROD_W-1:0] unit_product_t;
-  typedef logic signed [UNIT_PART_W-1:0] unit_part_t;
-  typedef unit_part_t [1:0] unit_pair_t;
-  typedef logic [DIAG_PART_W-1:0] diag_part_t;
-  typedef diag_part_t [1:0] diag_pair_t;
+
+  // Products kept as a sum and a carry word, added in the next stage
+  typedef struct packed {
+    logic [UNIT_PROD_W-1:0] sum;
+    logic [UNIT_PROD_W-1:0] carry;
+  } unit_save_t;
+
+  typedef struct packed {
+    logic [DIAG_PROD_W-1:0] sum;
+    logic [DIAG_PROD_W-1:0] carry;
+  } diag_save_t;
 
   function automatic logic signed [VAL_W-1:0] round_unit(input unit_product_t product,
                                                          input logic [EXP_W-1:0] exp);
@@ -43,19 +47,15 @@ module tdm_qr_scale
     return VAL_W'(shifted);
   endfunction
 
-  // Split the root, so that each product is two narrow ones summed in the next stage
-  function automatic unit_pair_t split_unit(input logic signed [VAL_W-1:0] value,
-                                            input logic [RCP_MANT_W-1:0] mant);
-    split_unit[0] = unit_part_t'(value) * unit_part_t'({1'b0, mant[SPLIT_W-1:0]});
-    split_unit[1] = unit_part_t'(value) * unit_part_t'({1'b0, mant[RCP_MANT_W-1:SPLIT_W]});
-  endfunction
-
   tdm_cval_t [ROWS-1:0] pivot_column;
   logic [MANT_COPIES-1:0][RCP_MANT_W-1:0] mant_copy;
   logic [EXP_W-1:0] exp_reg;
   logic [ROOT_NORM_W-1:0] norm_reg;
-  unit_pair_t [ROWS-1:0][1:0] unit_part;
-  diag_pair_t diag_part;
+  logic [ROWS-1:0][1:0][VAL_W-1:0] pivot_part;
+  unit_save_t [ROWS-1:0][1:0] unit_word;
+  unit_save_t [ROWS-1:0][1:0] unit_part;
+  diag_save_t diag_word;
+  diag_save_t diag_part;
   unit_product_t [ROWS-1:0][1:0] unit_product;
   logic [DIAG_PROD_W-1:0] diag_product;
 
@@ -71,26 +71,50 @@ module tdm_qr_scale
     end
   end
 
-  // Scale the pivot column, each root copy serving a group of rows
-  always_ff @(posedge clk) begin
-    for (int row = 0; row < ROWS; row++) begin
-      unit_part[row][0] <= split_unit(pivot_column[row].re, mant_copy[row/(ROWS/MANT_COPIES)]);
-      unit_part[row][1] <= split_unit(pivot_column[row].im, mant_copy[row/(ROWS/MANT_COPIES)]);
+  // Scale the pivot column, each root copy serving a group of rows. The unsigned operands are taken as
+  // signed ones one bit wider.
+  assign pivot_part = pivot_column;
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_row
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      tdm_qr_product #(
+        .FIRST_W (VAL_W),
+        .SECOND_W(RCP_MANT_W + 1),
+        .SUM_W   (UNIT_PROD_W)
+      ) u_product (
+        .first (pivot_part[row][part]),
+        .second({1'b0, mant_copy[row/(ROWS/MANT_COPIES)]}),
+        .sum   (unit_word[row][part].sum),
+        .carry (unit_word[row][part].carry)
+      );
     end
-    diag_part[0] <= DIAG_PART_W'(norm_reg) * DIAG_PART_W'(mant_copy[0][SPLIT_W-1:0]);
-    diag_part[1] <= DIAG_PART_W'(norm_reg) * DIAG_PART_W'(mant_copy[0][RCP_MANT_W-1:SPLIT_W]);
   end
 
-  // Sum the partial products in every cycle. The sums are read only when the root and the pivot have
+  tdm_qr_product #(
+    .FIRST_W (ROOT_NORM_W + 1),
+    .SECOND_W(RCP_MANT_W + 1),
+    .SUM_W   (DIAG_PROD_W)
+  ) u_diag (
+    .first ({1'b0, norm_reg}),
+    .second({1'b0, mant_copy[0]}),
+    .sum   (diag_word.sum),
+    .carry (diag_word.carry)
+  );
+
+  always_ff @(posedge clk) begin
+    unit_part <= unit_word;
+    diag_part <= diag_word;
+  end
+
+  // Add the words in every cycle. The sums are read only when the root and the pivot have
   // been steady for two cycles, and an enable here would put a multiplexer on the path of the adders.
   always_ff @(posedge clk) begin
     for (int row = 0; row < ROWS; row++) begin
       for (int part = 0; part < 2; part++) begin
-        unit_product[row][part] <= (unit_product_t'(unit_part[row][part][1]) <<< SPLIT_W)
-                                   + unit_product_t'(unit_part[row][part][0]);
+        unit_product[row][part] <= unit_part[row][part].sum + unit_part[row][part].carry;
       end
     end
-    diag_product <= (DIAG_PROD_W'(diag_part[1]) << SPLIT_W) + DIAG_PROD_W'(diag_part[0]);
+    diag_product <= diag_part.sum + diag_part.carry;
   end
 
   // Round the unit column, the diagonal and its reciprocal. Neither saturates: an entry of q stays below
