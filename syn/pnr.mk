@@ -17,10 +17,10 @@ PNR_TOP_search_expand := tdm_search_expand
 PNR_FILES_search_expand := $(BASE_FILES) $(COMMON_FILES) rtl/search/tdm_search_pkg.sv rtl/search/tdm_search_expand.sv
 PNR_GROUP_search_expand := search_expand:tdm_search_expand:
 PNR_TOP_qr_scale := tdm_qr_scale
-PNR_FILES_qr_scale := $(BASE_FILES) $(COMMON_FILES) rtl/qr/tdm_qr_scale.sv
+PNR_FILES_qr_scale := $(BASE_FILES) $(COMMON_FILES) rtl/qr/tdm_qr_product.sv rtl/qr/tdm_qr_scale.sv
 PNR_GROUP_qr_scale := qr_scale:tdm_qr_scale:
 PNR_TOP_qr_noise := tdm_qr_noise
-PNR_FILES_qr_noise := $(BASE_FILES) $(COMMON_FILES) rtl/qr/tdm_qr_noise.sv
+PNR_FILES_qr_noise := $(BASE_FILES) $(COMMON_FILES) rtl/qr/tdm_qr_product.sv rtl/qr/tdm_qr_noise.sv
 PNR_GROUP_qr_noise := qr_noise:tdm_qr_noise:
 PNR_TOP_rsqrt := tdm_rsqrt
 PNR_FILES_rsqrt := $(COMMON_FILES)
@@ -35,7 +35,8 @@ PNR_TOP_search_count := tdm_search_count
 PNR_FILES_search_count := $(BASE_FILES) $(COMMON_FILES) rtl/search/tdm_search_pkg.sv rtl/search/tdm_search_count.sv
 PNR_GROUP_search_count := search_count:tdm_search_count:
 PNR_TOP_qr_column_row := tdm_qr_column_row
-PNR_FILES_qr_column_row := $(BASE_FILES) $(COMMON_FILES) rtl/qr/tdm_qr_column_row.sv
+PNR_FILES_qr_column_row := $(BASE_FILES) $(COMMON_FILES) rtl/qr/tdm_qr_product.sv rtl/qr/tdm_qr_compress.sv \
+  rtl/qr/tdm_qr_column_row.sv
 PNR_GROUP_qr_column_row := qr_column_row:tdm_qr_column_row:
 PNR_TOP_lll_sr_lane := tdm_lll_sr_lane
 PNR_FILES_lll_sr_lane := $(BASE_FILES) $(COMMON_FILES) rtl/lll/tdm_lll_sr_lane.sv
@@ -73,6 +74,12 @@ PNR_GROUP_llr_sum := llr_sum:tdm_llr_sum:
 PNR_TOP_llr_energy := tdm_llr_energy
 PNR_FILES_llr_energy := $(BASE_FILES) rtl/llr/tdm_llr_energy.sv
 PNR_GROUP_llr_energy := llr_energy:tdm_llr_energy:
+
+# Adder trees of the QR column
+PNR_UNITS += qr_column_tree
+PNR_TOP_qr_column_tree := tdm_qr_column_tree
+PNR_FILES_qr_column_tree := $(BASE_FILES) rtl/qr/tdm_qr_column_tree.sv
+PNR_GROUP_qr_column_tree := qr_column_tree:tdm_qr_column_tree:
 
 pnr_files = $(or $(PNR_FILES_$(1)),$(call shipped_files,tdm_$(1)))
 pnr_group = $(or $(PNR_GROUP_$(1)),$(1):tdm_$(1):)
