@@ -75,11 +75,14 @@ PNR_TOP_llr_energy := tdm_llr_energy
 PNR_FILES_llr_energy := $(BASE_FILES) rtl/llr/tdm_llr_energy.sv
 PNR_GROUP_llr_energy := llr_energy:tdm_llr_energy:
 
-# Adder trees of the QR column
-PNR_UNITS += qr_column_tree
+# Adder trees of the QR column, and the channel load with its scale products
+PNR_UNITS += qr_column_tree qr_load
 PNR_TOP_qr_column_tree := tdm_qr_column_tree
 PNR_FILES_qr_column_tree := $(BASE_FILES) rtl/qr/tdm_qr_column_tree.sv
 PNR_GROUP_qr_column_tree := qr_column_tree:tdm_qr_column_tree:
+PNR_TOP_qr_load := tdm_qr_load
+PNR_FILES_qr_load := $(BASE_FILES) rtl/qr/tdm_qr_product.sv rtl/qr/tdm_qr_load.sv
+PNR_GROUP_qr_load := qr_load:tdm_qr_load:
 
 pnr_files = $(or $(PNR_FILES_$(1)),$(call shipped_files,tdm_$(1)))
 pnr_group = $(or $(PNR_GROUP_$(1)),$(1):tdm_$(1):)
