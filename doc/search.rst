@@ -572,10 +572,12 @@ datapath (``tdm_llr_lane``):
      - clipping and the clip count, with a copy of ``R`` from the bank and of every clipped
        component for each row of ``R``
    * - 8 and 9
-     - the four real products of every ``R`` entry with the bits alongside, then their complex
-       sums, the symbol energy and the regularization constant of the bank
+     - the four real products of the lower and of the upper part of every ``R`` entry with the
+       bits alongside, then their complex sums, the symbol energy and the regularization
+       constant of the bank
    * - 10 to 12
-     - ``R u``, one pair of columns a stage, and the regularization term as two partial
+     - ``R u`` over four columns at a time, then ``y0`` less ``R u``, then the carries of the
+       lower part taken into the upper part, and the regularization term as two partial
        products and their sum
    * - 13
      - the error vector with its saturation
@@ -612,11 +614,19 @@ their own:
      - 14 to 22
      - the error parts and the regularization terms registered, then the squares and sums
 
-Every add in the metric has two inputs and at most 32 bits, because a wider or three-input add
-does not fit the clock. Every operand register of a ``T`` product drives that product alone,
-and an operand register of an ``R`` product drives the products of one entry. Each copy is
-zeroed under its own condition, for a row at or above ``L`` or a lane without a candidate, so
-that synthesis keeps the copies apart.
+Outside the error rows, every add in the metric has two inputs and at most 32 bits, because a
+wider or three-input add does not fit the clock. The error rows split every ``R`` entry into its
+lower 9 bits, taken as unsigned, and its upper 9 bits, and carry ``R u`` as a lower part and an
+upper part of weight 512 up to stage 11. No carry chain there is longer than 20 bits, so an add
+of four columns, or of ``y0`` and two groups, fits a stage. The lower part of the error is never
+negative, so its saturation tests the upper part alone.
+
+Every operand register of a ``T`` product drives that product alone, and an operand register of
+an ``R`` product drives the products of one entry. Each copy is zeroed under its own condition,
+for a row at or above ``L`` or a lane without a candidate, so that synthesis keeps the copies
+apart. The copies of a clipped component are equal in every row that reads it, so they carry a
+``keep`` attribute, without which synthesis joined them into one register that drove the
+products of every row.
 
 The list of 8 is then sorted by ``{d, n}`` in a 6-layer network with one compare and
 select per layer, and every bit takes its counter-hypothesis from the first candidate in
@@ -660,8 +670,8 @@ drives no pipeline register. The whole unit stalls as one pipeline.
 
 An RE is taken 51 cycles before its word is valid on ``llr_o`` when the output is ready. The
 tag ring holds 16 REs and the ``y0`` ring holds 8. The ``y0`` word is read into a register at
-stage 12, at most 15 cycles after the RE was taken, and its entry is written again no earlier
-than 32 cycles after that. The bound checker counts the REs inside, the output buffer included, and fails
+stage 10, at most 13 cycles after the RE was taken, and its entry is written again no earlier
+than 34 cycles after that. The bound checker counts the REs inside, the output buffer included, and fails
 when a seventeenth would be taken.
 
 The output word holds the LLR bytes in output order, byte ``n`` in ``llr[n]``, so

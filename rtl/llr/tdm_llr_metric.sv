@@ -101,7 +101,7 @@ module tdm_llr_metric
 
   // Read y0 a stage ahead of the error. The error rows register it, so that the ring select is
   // not in front of the subtraction.
-  assign y0_tag = tag[11];
+  assign y0_tag = tag[9];
 
   assign out_valid   = valid[STAGES];
   assign out_last    = last[STAGES];
