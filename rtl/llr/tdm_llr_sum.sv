@@ -23,6 +23,8 @@ module tdm_llr_sum
   localparam int unsigned LOW_W = E_W - 4;
   localparam int unsigned MID_W = 32;
   localparam int unsigned MID_SPLIT = 16;
+  localparam int unsigned REGT_SPLIT = 14;
+  localparam int unsigned REGT_HIGH_W = REGT_W - REGT_SPLIT;
 
   typedef logic signed [E_W-1:0] e_t;
   typedef logic signed [CROSS_W+3:0] cross_t;
@@ -36,19 +38,23 @@ module tdm_llr_sum
   logic [TERMS-1:0][HIGH_W+3:0] high_15;
   cross_t cross_15[TERMS];
   logic [TERMS-1:0][LOW_W+3:0] low_15;
-  logic [MAX_LAYERS-1:0][REGT_W+2:0] regt_15;
+  logic [MAX_LAYERS-1:0][REGT_SPLIT+2:0] regt_low_15;
+  logic [MAX_LAYERS-1:0][REGT_HIGH_W+2:0] regt_high_15;
   logic [TERMS/2-1:0][HIGH_W+3:0] high_16;
   cross_t cross_16[TERMS/2];
   logic [TERMS/2-1:0][LOW_W+3:0] low_16;
-  logic [MAX_LAYERS/2-1:0][REGT_W+2:0] regt_16;
+  logic [MAX_LAYERS/2-1:0][REGT_SPLIT+2:0] regt_low_16;
+  logic [MAX_LAYERS/2-1:0][REGT_HIGH_W+2:0] regt_high_16;
   logic [TERMS/4-1:0][HIGH_W+3:0] high_17;
   cross_t cross_17[TERMS/4];
   logic [TERMS/4-1:0][LOW_W+3:0] low_17;
-  logic [MAX_LAYERS/4-1:0][REGT_W+2:0] regt_17;
+  logic [MAX_LAYERS/4-1:0][REGT_SPLIT+2:0] regt_low_17;
+  logic [MAX_LAYERS/4-1:0][REGT_HIGH_W+2:0] regt_high_17;
   logic [TERMS/8-1:0][HIGH_W+3:0] high_18;
   cross_t cross_18[TERMS/8];
   logic [TERMS/8-1:0][LOW_W+3:0] low_18;
-  logic [REGT_W+2:0] regt_18;
+  logic [REGT_SPLIT+2:0] regt_low_18;
+  logic [REGT_HIGH_W+2:0] regt_high_18;
   logic [HIGH_W+3:0] high_19;
   cross_t cross_19;
   logic [LOW_W+3:0] low_19;
@@ -85,12 +91,15 @@ module tdm_llr_sum
         low_15[term] <= (LOW_W + 4)'(LOW_W'(lower_square >> 4));
       end
       for (int j = 0; j < MAX_LAYERS; j++) begin
-        regt_15[j] <= (REGT_W + 3)'(regt_14[j]);
+        regt_low_15[j] <= (REGT_SPLIT + 3)'(regt_14[j][REGT_SPLIT-1:0]);
+        regt_high_15[j] <= (REGT_HIGH_W + 3)'(regt_14[j][REGT_W-1:REGT_SPLIT]);
       end
     end
   end
 
-  // Stages 16 to 19: sums over the RE by weight, pairs a stage
+  // Stages 16 to 19: sums over the RE by weight, pairs a stage. The regularization terms are
+  // summed as a lower 14-bit and an upper part, and the carries of the lower part join the
+  // upper part at stage 19, so that no carry chain runs over the whole word.
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int index = 0; index < TERMS / 2; index++) begin
@@ -112,13 +121,18 @@ module tdm_llr_sum
       cross_19 <= cross_18[0] + cross_18[1];
       low_19 <= low_18[0] + low_18[1];
       for (int index = 0; index < MAX_LAYERS / 2; index++) begin
-        regt_16[index] <= regt_15[2*index] + regt_15[2*index+1];
+        regt_low_16[index] <= regt_low_15[2*index] + regt_low_15[2*index+1];
+        regt_high_16[index] <= regt_high_15[2*index] + regt_high_15[2*index+1];
       end
       for (int index = 0; index < MAX_LAYERS / 4; index++) begin
-        regt_17[index] <= regt_16[2*index] + regt_16[2*index+1];
+        regt_low_17[index] <= regt_low_16[2*index] + regt_low_16[2*index+1];
+        regt_high_17[index] <= regt_high_16[2*index] + regt_high_16[2*index+1];
       end
-      regt_18 <= regt_17[0] + regt_17[1];
-      regt_19 <= regt_18;
+      regt_low_18 <= regt_low_17[0] + regt_low_17[1];
+      regt_high_18 <= regt_high_17[0] + regt_high_17[1];
+      regt_19[REGT_SPLIT-1:0] <= regt_low_18[REGT_SPLIT-1:0];
+      regt_19[REGT_W+2:REGT_SPLIT] <= regt_high_18
+                                    + (REGT_HIGH_W + 3)'(regt_low_18[REGT_SPLIT+2:REGT_SPLIT]);
     end
   end
 
