@@ -85,8 +85,10 @@ module tdm_llr
   tdm_cval_t [MAX_LAYERS-1:0] y0_ring[Y0_RING];
   logic [MAX_LAYERS-1:0][5:0] offset_ring[RING];
   logic [MAX_LAYERS-1:0][3:0] bits_ring[RING];
-  logic [MAX_LAYERS-1:0][5:0] issue_offset;
-  logic [MAX_LAYERS-1:0][3:0] issue_bits;
+  logic [MAX_LAYERS-1:0][5:0] layer_offset;
+  logic [MAX_LAYERS-1:0][3:0] layer_bits;
+  logic [MAX_LAYERS-1:0][5:0] prefix_offset;
+  logic [MAX_LAYERS-1:0][3:0] prefix_bits;
   logic [MAX_LAYERS-1:0][5:0] layout_offset;
   logic [MAX_LAYERS-1:0][3:0] layout_bits;
   meta_t meta_new;
@@ -251,11 +253,10 @@ module tdm_llr
     end
   end
 
-  // Byte layout of the RE, from the issue registers. It is registered in the first phase and
-  // written to its ring in the second, to keep the ring select off the prefix sum.
+  // Byte layout of the RE, from the issue registers. The offsets by layer are registered in the
+  // first phase, put in the order of the permutation in the second, and written to the ring in
+  // the third, to keep the prefix sum, the permutation select and the ring select apart.
   always_comb begin
-    logic [MAX_LAYERS-1:0][3:0] layer_bits;
-    logic [MAX_LAYERS-1:0][5:0] layer_offset;
     logic [5:0] offset;
     offset = '0;
     for (int layer = 0; layer < MAX_LAYERS; layer++) begin
@@ -264,18 +265,20 @@ module tdm_llr
       layer_offset[layer] = offset;
       offset = offset + 6'(layer_bits[layer]);
     end
-    for (int j = 0; j < MAX_LAYERS; j++) begin
-      issue_offset[j] = layer_offset[issue_perm[j]];
-      issue_bits[j] = (j < int'(issue_layers)) ? layer_bits[issue_perm[j]] : '0;
-    end
   end
 
   always_ff @(posedge clk) begin
     if (advance && issue_valid && issue_phase == PHASE_BITS'(0)) begin
-      layout_offset <= issue_offset;
-      layout_bits <= issue_bits;
+      prefix_offset <= layer_offset;
+      prefix_bits <= layer_bits;
     end
     if (advance && issue_valid && issue_phase == PHASE_BITS'(1)) begin
+      for (int j = 0; j < MAX_LAYERS; j++) begin
+        layout_offset[j] <= prefix_offset[issue_perm[j]];
+        layout_bits[j] <= (j < int'(issue_layers)) ? prefix_bits[issue_perm[j]] : '0;
+      end
+    end
+    if (advance && issue_valid && issue_phase == PHASE_BITS'(2)) begin
       offset_ring[issue_tag] <= layout_offset;
       bits_ring[issue_tag] <= layout_bits;
     end
