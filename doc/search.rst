@@ -588,7 +588,7 @@ datapath (``tdm_llr_lane``):
        times the lower 10 bits, and the lower 10 bits squared and floored by 16
    * - 16 to 19
      - each kind of partial product and the regularization terms summed over the RE, pairs a
-       stage
+       stage, the regularization terms as a lower 14-bit and an upper part that join at stage 19
    * - 20 to 22
      - every term below bit 16 of ``d`` summed, then the upper squares added to bits 16 and up
 
