@@ -74,6 +74,13 @@ PNR_TOP_llr_energy := tdm_llr_energy
 PNR_FILES_llr_energy := $(BASE_FILES) rtl/llr/tdm_llr_energy.sv
 PNR_GROUP_llr_energy := llr_energy:tdm_llr_energy:
 
+# Parts without a multiplier
+PNR_UNITS += llr_bank
+PNR_TOP_llr_bank := tdm_llr_bank
+PNR_FILES_llr_bank := $(BASE_FILES) rtl/llr/tdm_llr_bank.sv
+PNR_GROUP_llr_bank := llr_bank:tdm_llr_bank:
+PNR_UTILIZATION_llr_bank := 10
+
 pnr_files = $(or $(PNR_FILES_$(1)),$(call shipped_files,tdm_$(1)))
 pnr_group = $(or $(PNR_GROUP_$(1)),$(1):tdm_$(1):)
 
