@@ -76,11 +76,16 @@ PNR_GROUP_llr_energy := llr_energy:tdm_llr_energy:
 
 # Parts without a multiplier, with stand-ins for the lanes and rows laid out above
 PNR_STAND_IN := syn/pnr/stand_in
-PNR_UNITS += search_rotate llr_bank
+PNR_UNITS += search_rotate llr_metric llr_bank
 PNR_TOP_search_rotate := tdm_search_rotate_layout
 PNR_FILES_search_rotate := $(BASE_FILES) rtl/search/tdm_search_fe_bank.sv rtl/search/tdm_search_rotate.sv \
   $(PNR_STAND_IN)/tdm_search_rotate_lane.sv syn/pnr/tdm_search_rotate_layout.sv
 PNR_GROUP_search_rotate := search_rotate:tdm_search_rotate_layout:
+PNR_TOP_llr_metric := tdm_llr_metric_layout
+PNR_FILES_llr_metric := $(BASE_FILES) rtl/llr/tdm_llr_metric.sv rtl/llr/tdm_llr_lane.sv \
+  $(addprefix $(PNR_STAND_IN)/,tdm_llr_map.sv tdm_llr_error.sv tdm_llr_energy.sv tdm_llr_sum.sv) \
+  syn/pnr/tdm_llr_metric_layout.sv
+PNR_GROUP_llr_metric := llr_metric:tdm_llr_metric_layout:
 PNR_TOP_llr_bank := tdm_llr_bank
 PNR_FILES_llr_bank := $(BASE_FILES) rtl/llr/tdm_llr_bank.sv
 PNR_GROUP_llr_bank := llr_bank:tdm_llr_bank:
