@@ -76,7 +76,7 @@ PNR_GROUP_llr_energy := llr_energy:tdm_llr_energy:
 
 # Parts without a multiplier, with stand-ins for the lanes and rows laid out above
 PNR_STAND_IN := syn/pnr/stand_in
-PNR_UNITS += search_rotate llr_metric llr_bank
+PNR_UNITS += search_rotate llr_metric llr_soft llr_bank
 PNR_TOP_search_rotate := tdm_search_rotate_layout
 PNR_FILES_search_rotate := $(BASE_FILES) rtl/search/tdm_search_fe_bank.sv rtl/search/tdm_search_rotate.sv \
   $(PNR_STAND_IN)/tdm_search_rotate_lane.sv syn/pnr/tdm_search_rotate_layout.sv
@@ -86,6 +86,9 @@ PNR_FILES_llr_metric := $(BASE_FILES) rtl/llr/tdm_llr_metric.sv rtl/llr/tdm_llr_
   $(addprefix $(PNR_STAND_IN)/,tdm_llr_map.sv tdm_llr_error.sv tdm_llr_energy.sv tdm_llr_sum.sv) \
   syn/pnr/tdm_llr_metric_layout.sv
 PNR_GROUP_llr_metric := llr_metric:tdm_llr_metric_layout:
+PNR_TOP_llr_soft := tdm_llr_soft_layout
+PNR_FILES_llr_soft := $(BASE_FILES) rtl/llr/tdm_llr_soft.sv $(PNR_STAND_IN)/tdm_llr_gain.sv syn/pnr/tdm_llr_soft_layout.sv
+PNR_GROUP_llr_soft := llr_soft:tdm_llr_soft_layout:
 PNR_TOP_llr_bank := tdm_llr_bank
 PNR_FILES_llr_bank := $(BASE_FILES) rtl/llr/tdm_llr_bank.sv
 PNR_GROUP_llr_bank := llr_bank:tdm_llr_bank:
