@@ -5,6 +5,7 @@ The design is laid out unit by unit on ASAP7 through the stock OpenROAD flow scr
 million cells it is far past the 40,000 cells up to which a block is laid out whole. ``tdm_ctl``,
 ``tdm_ingest``, ``tdm_out`` and ``tdm_state_buf`` are laid out whole. The large units are represented by
 sub-units of under 40,000 cells, and their multiplier arrays by one lane each at its full operand widths.
+The parts around the lanes are laid out with stand-ins in place of the lanes.
 Every layout uses the same settings (``syn/pnr/config.mk``) and the same constraints as synthesis
 (``syn/tdm_top.sdc``), and must reach the goals below at 600 MHz.
 
@@ -173,14 +174,35 @@ there with a few lines. Every instance below runs at the default parameters of i
      - ``tdm_llr_gain``
      - ``tdm_llr``
      - one gain lane of the soft output (``tdm_llr_soft``)
+   * - ``search_rotate``
+     - ``tdm_search_rotate_layout``
+     - ``tdm_search``
+     - ``tdm_search_rotate`` with the coefficient bank of the front end (``tdm_search_fe_bank``) and a
+       stand-in for each of its 4 lanes: the slot control, the coefficient select of each lane, the row
+       marks and the collection of the four groups of an RE
+   * - ``llr_metric``
+     - ``tdm_llr_metric_layout``
+     - ``tdm_llr``
+     - ``tdm_llr_metric`` with both of its lanes and a stand-in for each row of a lane: the slot control,
+       and in each lane the clipping, the clip count, the bits and their pipeline
+   * - ``llr_soft``
+     - ``tdm_llr_soft_layout``
+     - ``tdm_llr``
+     - ``tdm_llr_soft`` with a stand-in for each of its 16 gain lanes, at 32 of its 64 bit slots
+       (``KEPT_BITS``): the collection of the list, the sort network, the search for the
+       counter-hypotheses, the phase select of the gain lanes and the placement of the LLRs
+   * - ``llr_bank``
+     - ``tdm_llr_bank``
+     - ``tdm_llr``
+     - the coefficient bank of the LLR unit, whole
 
 The sub-units below are past the limit at their default parameters. Their widths and their row and lane
 counts come from the package (``MAX_LAYERS``, ``NUM_ANT``), and every one of them is an array of identical
 lanes or rows. Each lane is a module of its own at the full operand widths of its
 sub-unit, and it is laid out in place of the sub-unit. The two LLL sub-units also hold multipliers outside
 their lanes, so they take a lane count (``LANES``, ``MAX_LAYERS`` by default), and each is laid out at a
-reduced count through a layout top in ``syn/pnr/``. The adder trees of ``tdm_qr_column`` and the slot
-control of ``tdm_search_rotate`` hold no multiplier and are not laid out.
+reduced count through a layout top in ``syn/pnr/``. The adder trees of ``tdm_qr_column`` hold no
+multiplier and are not laid out.
 
 .. list-table::
    :header-rows: 1
@@ -205,22 +227,65 @@ control of ``tdm_search_rotate`` hold no multiplier and are not laid out.
    * - ``tdm_llr_lane``
      - 172,063
      - the ``T`` and ``R`` products and the metric of one LLR lane
-     - ``llr_map``, ``llr_error``, ``llr_sum``, ``llr_energy``
+     - ``llr_map``, ``llr_error``, ``llr_sum``, ``llr_energy``, ``llr_metric``
    * - ``tdm_llr_soft``
      - 117,051
      - the counter-hypothesis metrics and the gain products of ``tdm_llr`` (two lanes)
-     - ``llr_gain``
+     - ``llr_gain``, ``llr_soft``
    * - ``tdm_search_rotate``
      - 149,222
      - the ``Q^H`` rotation of the search front end
-     - ``search_rotate_lane``
+     - ``search_rotate_lane``, ``search_rotate``
 
-The bank of the LLR unit (``tdm_llr_bank``, 22,418 cells) holds no multiplier, and it is not laid out.
+The bank of the LLR unit (``tdm_llr_bank``, 22,418 cells) is under the limit and is laid out whole.
 The cell counts above are those of synthesis of each sub-unit as its own top, with ``syn/tdm_top.sdc``,
 at commit ``37b9503``, before the lanes were split out. The same synthesis of the RTL of commit ``52eb562``
 gives 138,464 cells for ``tdm_qr_column``, whose update now takes the wider projection, 68,697 for
 ``tdm_lll_sr``, 127,285 for ``tdm_lll_rot`` and 149,284 for ``tdm_search_rotate``. No make target runs
 these syntheses.
+
+Stand-ins for the lanes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The slot control of ``tdm_search_rotate`` and the sort network of ``tdm_llr_soft`` are not modules of their
+own, and ``tdm_llr_metric`` holds two LLR lanes of about 170,000 cells each. In all three the lanes and rows
+hold most of the cells. Each part is laid out in its enclosing module, with every lane or row that has a layout of its own replaced by a stand-in from
+``syn/pnr/stand_in/``. A stand-in has the name, parameters and ports of the module that it replaces. It
+folds its inputs by XOR onto the width of its outputs and drives every output from a register enabled
+by ``advance``. The module that it replaces also drives every output from a register, so the logic after
+a lane starts at a register, as in the unit. The logic in front of a lane reaches a register through the
+XOR tree of the stand-in, which only lengthens the path. A real lane registers its inputs with one or two
+copies, so the fan-out of each lane input is close to that of the unit. The logic inside a lane is in the
+layout of that lane, not in these instances.
+
+Each layout top in ``syn/pnr/`` ties off the inputs that pass from its ports to the lanes without any
+logic of the part, and the instance is then cut to under 40,000 cells where it was past the limit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Instance
+     - Stand-ins
+     - Tied off in the layout top
+   * - ``search_rotate``
+     - ``tdm_search_rotate_lane`` (4)
+     - ``in_y``, the received vector, which goes straight to the lanes. ``in_bank`` is held at 0, so the
+       registers of bank 1 and the 2-to-1 bank select are removed. With both banks the instance has
+       40,661 cells after synthesis.
+   * - ``llr_metric``
+     - ``tdm_llr_map`` and ``tdm_llr_error`` (8 each a lane), ``tdm_llr_energy`` and ``tdm_llr_sum`` (1 each
+       a lane)
+     - ``bank_t``, ``bank_r``, ``bank_reg`` and ``y0``, 7,200 bits that go straight from the LLR bank and
+       the y0 ring to the rows. As ports they would not fit on the edge of the die.
+   * - ``llr_soft``
+     - ``tdm_llr_gain`` (16)
+     - the bit slots past ``KEPT_BITS`` (32) of ``in_bits``, so 32 of the 64 columns of slot bits are kept.
+       The sort keys and metrics are whole, and gain phases 0 and 1 are live. With all 64 slots the
+       instance has 55,661 cells after synthesis.
+
+The cell counts of the two untied variants come from synthesis of the layout top with the tie removed,
+with ``syn/tdm_top.sdc``, at the RTL of commit ``c6c9b87``. No make target runs these variants.
 
 Settings
 ~~~~~~~~
@@ -239,8 +304,9 @@ values that differ from the platform's defaults are:
      - ``WC BC``, ``WC``
      - timing at the slow and fast corners, optimized at the slow one
    * - ``CORE_UTILIZATION``
-     - 40 %, 30 % for ``ingest``, 20 % for ``state_buf``
-     - room for the buffers and the macro halos
+     - 40 %, 30 % for ``ingest``, 20 % for ``state_buf``, 10 % for ``llr_bank``
+     - room for the buffers and the macro halos, and a die edge long enough for the 7,291 ports of
+       ``llr_bank``
    * - ``CORE_ASPECT_RATIO``
      - 1, 2.5 for ``state_buf``
      - the state macro (``fakeram7_2048x39``) is 167 um tall and 20 um wide
@@ -301,7 +367,7 @@ the sub-units are not run. Only ``tdm_rsqrt`` has a unit test of its own, and th
 Results
 ~~~~~~~
 
-Every instance of the table of instances was laid out from the RTL of commit ``981ae34``, with the
+The first 22 instances of the table of instances were laid out from the RTL of commit ``981ae34``, with the
 layout script of commit ``9de89fd``, by ``make pnr-<unit> PNR_CORES=1``, four layouts at a time
 (``make -j4 -k``) on a shared machine, and the figures below were then read by ``make pnr-report``. The 22 layouts took 19.5 minutes in all. Cells and area leave out fill
 and tap cells and include the macros. Slack is in ps, and the time covers synthesis, the flow and the
@@ -638,6 +704,86 @@ goal at its first attempt:
      - proved
      - 274
 
+The four parts without a multiplier were laid out one at a time by ``make pnr-<unit> PNR_CORES=2`` on a
+shared machine, each from the commit that added its instance, and read together by ``make pnr-report``.
+The RTL under them is the same at all four commits. Every instance met every goal, three of them at the
+first attempt:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Area (um2)
+     - Util. (%)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Time (s)
+   * - ``search_rotate`` at ``3eaca7a``
+     - 24,314
+     - 3,511.2
+     - 42.8
+     - 668.2
+     - 59.6
+     - 1,027.8
+     - 22.5
+     - 0
+     - 0
+     - proved
+     - 247
+   * - ``llr_metric`` at ``17ac945``
+     - 13,257
+     - 1,810.4
+     - 43.4
+     - 516.0
+     - 46.5
+     - 1,091.8
+     - 20.8
+     - 0
+     - 0
+     - proved
+     - 226
+   * - ``llr_soft`` at ``79e3546``
+     - 44,695
+     - 6,114.9
+     - 43.5
+     - 260.2
+     - 74.3
+     - 862.7
+     - 33.0
+     - 0
+     - 0
+     - proved
+     - 799
+   * - ``llr_bank`` at ``c6c9b87``
+     - 33,646
+     - 4,208.2
+     - 12.7
+     - 630.5
+     - 89.4
+     - 1,027.8
+     - 38.8
+     - 0
+     - 0
+     - proved
+     - 374
+
+The first layout of ``llr_bank`` stopped at pin placement. Its 7,291 ports need a die edge of 700 um, and
+the default utilization of 40 % gave 380 um. At 10 % the edge is long enough, and the instance reaches
+12.7 %. Synthesis gives 22,424 cells for ``llr_bank``, 22,154 for ``search_rotate``, 11,854 for
+``llr_metric`` and 39,277 for ``llr_soft``, and the flow adds buffers and hold cells to each.
+
+The worst setup path at the slow corner of ``search_rotate`` runs from the input ``in_group`` through the
+group select of a lane into the register of its stand-in. That of ``llr_metric`` runs from the pipeline of
+``half_bits`` in the slot control to the clip count of a lane. That of ``llr_soft`` runs through one layer of
+the sort network, from a sort key to the key of the next layer, with 260.2 ps to spare. In ``llr_bank`` it
+runs from the word address ``wr_addr`` to a register of the regularization constants.
+
 ``make pnr-gate`` ran at commit ``981ae34`` on the four unit netlists that the first layouts wrote, in 12
 minutes, and every check passes. ``make pnr-gate-ingest`` on the netlist of ``6c4b74c`` passes too: both
 cases of ``ingest_normal`` and 16 cycles after reset with no unknown control output. The pattern of ``tdm_state_buf`` (``test_abort``) also selects
@@ -672,8 +818,10 @@ Ports of the lanes and rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The constraints give every output of a lane laid out on its own an output delay of 333 ps, which stands
-in for the logic that follows it inside its unit. Every output of ``qr_column_row``, ``search_rotate_lane``
-and the five LLR instances comes straight from a register. The LLL lanes and the two reduced LLL instances
+in for the logic that follows it inside its unit. Every output of ``qr_column_row``, ``search_rotate_lane``,
+the five LLR lanes and rows and ``llr_bank`` comes straight from a register. Of ``search_rotate``,
+``llr_metric`` and ``llr_soft``, only ``busy`` passes through logic, an OR of the valid registers, and the
+busy flag of the unit ORs it again. The LLL lanes and the two reduced LLL instances
 have outputs that pass through logic first, and the table below names the logic that follows each of them
 in the unit. That logic is not part of any layout, and its delay against the 333 ps budget has not been
 measured.
@@ -724,8 +872,13 @@ What is not met
   QR rows, the coefficients of the size reduction and the rotation, and the received vector and
   ``advance`` of the front-end rotation) is timed against the input budget of 333 ps, not with its real
   fan-out. ``lll_sr`` and ``lll_rot`` show the shared logic of their sub-units driving 2 of its 8 lanes.
-* The adder trees of ``tdm_qr_column`` and the slot control and collection of ``tdm_search_rotate`` hold
-  no multiplier and are not laid out.
+  ``search_rotate`` and ``llr_metric`` show their slot control driving every lane, but through stand-ins,
+  which load ``advance`` and the data far less than the lanes do. The received vector of the front-end
+  rotation is tied off there, so its fan-out to the 4 lanes is still not timed.
+* The adder trees of ``tdm_qr_column`` hold no multiplier and are not laid out.
+* Bank 1 of the front-end coefficient bank with its 2-to-1 select, and the bit slots 32 to 63 of the soft
+  output with their phases 2 and 3, are left out of ``search_rotate`` and ``llr_soft`` to keep them under
+  40,000 cells. The y0 ring of ``tdm_llr``, which feeds the error rows, is not laid out.
 
 The synthesis of ``tdm_qr_column`` as its own top shows how far the input budget can be from the unit.
 Synthesis had merged the four copies of the projection into one register that drove all 16 rows. Its
@@ -735,4 +888,5 @@ its input budget. The copies are now kept apart (commit ``52eb562``). The estima
 90 ps, and the worst path of its report is -3.1 ps, inside the dot products of a row, with +1.7 ps on the
 projection path. These are estimates of synthesis, not layouts, and the sub-unit is too large to lay out.
 
-No laid-out instance missed a goal, so none is listed with a best figure.
+No laid-out instance missed a goal, so none is listed with a best figure. The layout settings of an
+instance were changed once, for the pin placement of ``llr_bank``.
