@@ -94,6 +94,13 @@ PNR_FILES_llr_bank := $(BASE_FILES) rtl/llr/tdm_llr_bank.sv
 PNR_GROUP_llr_bank := llr_bank:tdm_llr_bank:
 PNR_UTILIZATION_llr_bank := 10
 
+# Sort, merges and result gathering of one search stage
+PNR_UNITS += search_select
+PNR_TOP_search_select := tdm_search_select
+PNR_FILES_search_select := $(BASE_FILES) rtl/search/tdm_search_pkg.sv rtl/search/tdm_search_sort8.sv \
+  rtl/search/tdm_search_merge.sv rtl/search/tdm_search_select.sv
+PNR_GROUP_search_select := search_select:tdm_search_select:
+
 pnr_files = $(or $(PNR_FILES_$(1)),$(call shipped_files,tdm_$(1)))
 pnr_group = $(or $(PNR_GROUP_$(1)),$(1):tdm_$(1):)
 
