@@ -95,11 +95,16 @@ PNR_GROUP_llr_bank := llr_bank:tdm_llr_bank:
 PNR_UTILIZATION_llr_bank := 10
 
 # Sort, merges and result gathering of one search stage
-PNR_UNITS += search_select
+PNR_UNITS += search_select search_gather
 PNR_TOP_search_select := tdm_search_select
 PNR_FILES_search_select := $(BASE_FILES) rtl/search/tdm_search_pkg.sv rtl/search/tdm_search_sort8.sv \
   rtl/search/tdm_search_merge.sv rtl/search/tdm_search_select.sv
 PNR_GROUP_search_select := search_select:tdm_search_select:
+PNR_TOP_search_gather := tdm_search_gather
+PNR_FILES_search_gather := $(BASE_FILES) $(COMMON_FILES) rtl/search/tdm_search_pkg.sv rtl/search/tdm_search_gather.sv
+PNR_GROUP_search_gather := search_gather:tdm_search_gather:
+PNR_UTILIZATION_search_gather := 35
+PNR_ASPECT_search_gather := 2
 
 pnr_files = $(or $(PNR_FILES_$(1)),$(call shipped_files,tdm_$(1)))
 pnr_group = $(or $(PNR_GROUP_$(1)),$(1):tdm_$(1):)
