@@ -195,6 +195,15 @@ there with a few lines. Every instance below runs at the default parameters of i
      - ``tdm_llr_bank``
      - ``tdm_llr``
      - the coefficient bank of the LLR unit, whole
+   * - ``search_select``
+     - ``tdm_search_select``
+     - ``tdm_search``
+     - the sort of 8 and the three merges that keep the best candidates of one search stage (``ELEM_W`` of
+       45 and ``M_MAX`` of 8, as in every stage)
+   * - ``search_gather``
+     - ``tdm_search_gather``
+     - ``tdm_search``
+     - the result and parent queues and the output register of one search stage (``LEVEL`` of 0)
 
 The sub-units below are past the limit at their default parameters. Their widths and their row and lane
 counts come from the package (``MAX_LAYERS``, ``NUM_ANT``), and every one of them is an array of identical
@@ -304,12 +313,13 @@ values that differ from the platform's defaults are:
      - ``WC BC``, ``WC``
      - timing at the slow and fast corners, optimized at the slow one
    * - ``CORE_UTILIZATION``
-     - 40 %, 30 % for ``ingest``, 20 % for ``state_buf``, 10 % for ``llr_bank``
+     - 40 %, 30 % for ``ingest``, 20 % for ``state_buf``, 10 % for ``llr_bank``, 35 % for ``search_gather``
      - room for the buffers and the macro halos, and a die edge long enough for the 7,291 ports of
-       ``llr_bank``
+       ``llr_bank`` and the 4,233 of ``search_gather``
    * - ``CORE_ASPECT_RATIO``
-     - 1, 2.5 for ``state_buf``
-     - the state macro (``fakeram7_2048x39``) is 167 um tall and 20 um wide
+     - 1, 2.5 for ``state_buf``, 2 for ``search_gather``
+     - the state macro (``fakeram7_2048x39``) is 167 um tall and 20 um wide, and a die twice as tall as
+       wide has a longer edge for the ports of ``search_gather``
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
      - the platform's views of each macro in the netlist
      - the macros are found in the synthesized netlist
@@ -784,6 +794,69 @@ group select of a lane into the register of its stand-in. That of ``llr_metric``
 the sort network, from a sort key to the key of the next layer, with 260.2 ps to spare. In ``llr_bank`` it
 runs from the word address ``wr_addr`` to a register of the regularization constants.
 
+The sort and merges (``search_select``) and the result gathering (``search_gather``) of a search stage were
+laid out in the same way, each from the commit that added it. ``search_select`` met every goal at its first
+attempt. ``search_gather`` misses hold at both corners, and the table gives the better of its two
+attempts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Area (um2)
+     - Util. (%)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Time (s)
+   * - ``search_select`` at ``16589d1``
+     - 33,604
+     - 4,623.7
+     - 43.4
+     - 39.0
+     - 48.2
+     - 717.0
+     - 18.2
+     - 0
+     - 0
+     - proved
+     - 367
+   * - ``search_gather`` at ``1a5adaf``
+     - 42,123
+     - 5,131.4
+     - 52.0
+     - 283.7
+     - -87.2
+     - 735.1
+     - -52.9
+     - 0
+     - 0
+     - proved
+     - 424
+
+Synthesis gives 30,129 cells for ``search_select`` and 23,256 for ``search_gather``. The worst setup path of
+``search_select`` (39.0 ps to spare) runs from the input ``in_elems`` through the first compare and exchange
+of the sort into its register.
+
+The hold misses of ``search_gather`` are paths from its inputs into the storage of its queues. Most of its
+4,233 port bits go through one multiplexer into a register. An input arrives after its minimum input delay
+of 33 ps and about 85 ps of buffer and multiplexer, and the clock reaches the register 180 ps after the
+clock port. The flow found about 5,200 such endpoints after clock tree synthesis. Hold repair stopped at its
+limit of buffers there (6,067 hold buffers) and again after global routing (7,276), so the routed instance
+has 42,123 cells against 23,256 after synthesis. The first attempt, at 20 % utilization and an aspect of 1, gave
+42,525 cells, -104.4 ps of hold at WC and -57.2 ps at BC, with the same path and the same stop. A smaller
+die at 35 % and an aspect of 2 shortened the clock tree by about 12 ps, which did not close the gap, and no
+setting of utilization, density or aspect is expected to take off a further 90 ps. The limit is in the input model of an instance
+laid out alone, not in the RTL. Inside ``tdm_search_stage`` these inputs come from registers on the same
+clock tree. Closing it needs either a larger allowance of hold buffers for this instance or a minimum
+input delay that includes the clock latency at the driving register, and neither is a setting of
+``syn/pnr.mk`` today.
+
 ``make pnr-gate`` ran at commit ``981ae34`` on the four unit netlists that the first layouts wrote, in 12
 minutes, and every check passes. ``make pnr-gate-ingest`` on the netlist of ``6c4b74c`` passes too: both
 cases of ``ingest_normal`` and 16 cycles after reset with no unknown control output. The pattern of ``tdm_state_buf`` (``test_abort``) also selects
@@ -866,6 +939,8 @@ in for these selects, and their delay has not been measured.
 What is not met
 ~~~~~~~~~~~~~~~
 
+* ``search_gather`` misses hold from its inputs at both corners (-87.2 ps at WC and -52.9 ps at BC), because
+  hold repair runs out of buffers. The results above give the cause.
 * The logic that follows the unregistered outputs of the LLL lanes and of ``lll_sr`` and ``lll_rot``
   inside ``tdm_lll`` is not laid out, and its delay against the output budget of 333 ps is not measured.
 * Each lane is laid out alone. A signal that drives several lanes in its unit (the projection of the
@@ -875,7 +950,18 @@ What is not met
   ``search_rotate`` and ``llr_metric`` show their slot control driving every lane, but through stand-ins,
   which load ``advance`` and the data far less than the lanes do. The received vector of the front-end
   rotation is tied off there, so its fan-out to the 4 lanes is still not timed.
-* The adder trees of ``tdm_qr_column`` hold no multiplier and are not laid out.
+* The adder trees of ``tdm_qr_column`` hold no multiplier and are not laid out. Nor are the other parts of
+  the large units without a multiplier: the top and the list logic of ``tdm_qr``,
+  ``tdm_lll_core`` around its lanes and ``tdm_lll_writer``, the top of ``tdm_llr``, and in ``tdm_search`` the
+  front end around the rotation, the loader, the backlog, the y0 FIFO, the stage input buffers of
+  ``tdm_search_pipe`` and the banks, token start and slot table of each ``tdm_search_stage``.
+* ``tdm_lll`` cannot be laid out with stand-ins for its lanes, as the other units are. Its testbench top
+  with a stand-in for each of its 16 LLL lanes still has 159,277 cells after synthesis, and its engine
+  ``tdm_lll_core`` has about 12,000 port bits. No unit takes a lane or row count, and the only pipeline that
+  takes a size, ``tdm_search_pipe``, has 99,156 cells at 2 levels and ``M_MAX`` of 2 (its testbench top, as
+  ``make gate-synth-search_pipe`` synthesizes it). No whole unit at a reduced size is therefore under the
+  limit. Both syntheses were run by hand with ``syn/tdm_top.sdc`` at the RTL of commit ``8c643d9``, and the
+  LLL stand-ins were written for that run and not kept.
 * Bank 1 of the front-end coefficient bank with its 2-to-1 select, and the bit slots 32 to 63 of the soft
   output with their phases 2 and 3, are left out of ``search_rotate`` and ``llr_soft`` to keep them under
   40,000 cells. The y0 ring of ``tdm_llr``, which feeds the error rows, is not laid out.
@@ -888,5 +974,6 @@ its input budget. The copies are now kept apart (commit ``52eb562``). The estima
 90 ps, and the worst path of its report is -3.1 ps, inside the dot products of a row, with +1.7 ps on the
 projection path. These are estimates of synthesis, not layouts, and the sub-unit is too large to lay out.
 
-No laid-out instance missed a goal, so none is listed with a best figure. The layout settings of an
-instance were changed once, for the pin placement of ``llr_bank``.
+``search_gather`` misses hold, with the best figures above (-87.2 ps at WC, -52.9 ps at BC, at ``1a5adaf``).
+Every other laid-out instance meets every goal. The layout settings of an instance were changed for the
+pin placement of ``llr_bank`` and for the hold misses of ``search_gather``.
