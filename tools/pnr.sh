@@ -12,6 +12,7 @@ threads=""
 utilization=40
 density=0.6
 aspect=1
+hold_buffers=""
 models=""
 defines=()
 groups=()
@@ -27,6 +28,7 @@ while [[ $# -gt 0 ]]; do
     --utilization) utilization="$2"; shift 2 ;;
     --density) density="$2"; shift 2 ;;
     --aspect) aspect="$2"; shift 2 ;;
+    --hold-buffers) hold_buffers="$2"; shift 2 ;;
     --models) models="$2"; shift 2 ;;
     --define) defines+=("$2"); shift 2 ;;
     --group) groups+=("$2"); shift 2 ;;
@@ -78,6 +80,32 @@ gatesyn ref "${reference_options[@]}" "$@" >"$out/eq/ref.log" 2>&1 \
 macros="$(grep -oE '\b(fakeram[0-9]*|fakeregfile)_[0-9]+x[0-9]+\b' "$netlist" | sort -u | tr '\n' ' ' || true)"
 echo "layout: $unit macros: ${macros:-none}"
 
+# Raise the cap on hold buffers where asked
+# The flow has no setting for the cap of repair_timing, so the platform hook, which every stage sources
+# before it reads the design, is wrapped by one that adds -max_buffer_percent to each timing repair.
+flow_overrides=()
+if [[ -n "$hold_buffers" ]]; then
+  [[ "$hold_buffers" =~ ^[0-9]+$ && "$hold_buffers" -le 100 ]] \
+    || { echo "pnr.sh: --hold-buffers takes a percentage from 0 to 100" >&2; exit 2; }
+  platform_hook="$(env -u MAKEFLAGS -u MFLAGS make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" \
+    WORK_HOME="$out/flow" print-PLATFORM_TCL 2>"$out/platform_hook.log")" \
+    || { cat "$out/platform_hook.log"; echo "layout: $unit cannot read the platform hook" >&2; exit 1; }
+  platform_hook="$(sed -n 's/^PLATFORM_TCL: *//p' <<<"$platform_hook")"
+  hold_hook="$out/hold_buffers.tcl"
+  {
+    echo "# Hold repair with a cap of $hold_buffers % buffers"
+    [[ -n "$platform_hook" ]] && echo "source {$platform_hook}"
+    echo "if {[info procs ::repair_timing_helper] ne \"\" && [info procs ::repair_timing_helper_stock] eq \"\"} {"
+    echo "  rename ::repair_timing_helper ::repair_timing_helper_stock"
+    echo "  proc ::repair_timing_helper { args } {"
+    echo "    ::repair_timing_helper_stock {*}\$args -max_buffer_percent $hold_buffers"
+    echo "  }"
+    echo "}"
+  } >"$hold_hook"
+  flow_overrides+=(PLATFORM_TCL="$hold_hook")
+  echo "layout: $unit hold buffers up to $hold_buffers % of the cells"
+fi
+
 # Place and route through the stock flow
 # Run the flow without the make flags of the caller. Under a parallel make the flow copies the
 # constraints of a step before the step has written them, and fails.
@@ -87,7 +115,7 @@ env -u MAKEFLAGS -u MFLAGS make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config"
   OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" \
   PNR_HOME="$(dirname "$config")" PNR_UNIT="$unit" PNR_TOP="$top" PNR_NETLIST="$netlist" \
   PNR_SDC="$sdc" PNR_MACROS="$macros" PNR_UTILIZATION="$utilization" PNR_DENSITY="$density" PNR_ASPECT="$aspect" \
-  finish >"$out/flow.log" 2>&1 || flow_status=$?
+  "${flow_overrides[@]}" finish >"$out/flow.log" 2>&1 || flow_status=$?
 if [[ $flow_status -ne 0 ]]; then
   tail -n 30 "$out/flow.log"
   echo "layout: $unit place and route failed (exit $flow_status)"
