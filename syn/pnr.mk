@@ -105,6 +105,7 @@ PNR_FILES_search_gather := $(BASE_FILES) $(COMMON_FILES) rtl/search/tdm_search_p
 PNR_GROUP_search_gather := search_gather:tdm_search_gather:
 PNR_UTILIZATION_search_gather := 35
 PNR_ASPECT_search_gather := 2
+PNR_HOLD_BUFFERS_search_gather := 100
 
 pnr_files = $(or $(PNR_FILES_$(1)),$(call shipped_files,tdm_$(1)))
 pnr_group = $(or $(PNR_GROUP_$(1)),$(1):tdm_$(1):)
@@ -113,6 +114,7 @@ pnr_group = $(or $(PNR_GROUP_$(1)),$(1):tdm_$(1):)
 pnr_command = nice $(PNR) --unit $(1) --top $(PNR_TOP_$(1)) --out $(PNR_BUILD)/$(1) --config $(PNR_CONFIG) \
   --sdc $(SYNTH_SDC) --cores $(PNR_CORES) --utilization $(or $(PNR_UTILIZATION_$(1)),40) \
   --aspect $(or $(PNR_ASPECT_$(1)),1) --density $(or $(PNR_DENSITY_$(1)),0.6) \
+  $(if $(PNR_HOLD_BUFFERS_$(1)),--hold-buffers $(PNR_HOLD_BUFFERS_$(1))) \
   --define $(MACRO_DEFINE) --models $(MACRO_MODELS) --group '$(call pnr_group,$(1))' -- $(call pnr_files,$(1))
 pnr_report_command = mkdir -p $(PNR_BUILD) && python3 $(PNR_REPORT) $(addprefix $(PNR_BUILD)/,$(PNR_UNITS)) \
   > $(PNR_BUILD)/summary.txt
