@@ -326,6 +326,10 @@ values that differ from the platform's defaults are:
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
      - the fakeram macros have no layout in the platform
+   * - hold buffers (``-max_buffer_percent`` of the timing repair)
+     - 20 % of the cells, 100 % for ``search_gather``
+     - room for the hold buffers that the 4,233 inputs of ``search_gather`` need (``PNR_HOLD_BUFFERS`` of
+       ``syn/pnr.mk``, set through a hook of the platform because the flow scripts have no variable for it)
    * - ``PRE_CTS_TCL``
      - ``syn/pnr/reset_timing.tcl``
      - times the reset once placement has buffered it
@@ -795,9 +799,9 @@ the sort network, from a sort key to the key of the next layer, with 260.2 ps to
 runs from the word address ``wr_addr`` to a register of the regularization constants.
 
 The sort and merges (``search_select``) and the result gathering (``search_gather``) of a search stage were
-laid out in the same way, each from the commit that added it. ``search_select`` met every goal at its first
-attempt. ``search_gather`` misses hold at both corners, and the table gives the better of its two
-attempts:
+laid out in the same way. ``search_select`` met every goal at its first attempt, from the commit that added
+it. ``search_gather`` met every goal once hold repair was allowed more buffers (``make pnr-search_gather``
+at commit ``46993a5``), and the table also gives the better of its two earlier attempts, which missed hold:
 
 .. list-table::
    :header-rows: 1
@@ -826,6 +830,18 @@ attempts:
      - 0
      - proved
      - 367
+   * - ``search_gather`` at ``46993a5``
+     - 43,636
+     - 5,129.9
+     - 52.0
+     - 244.7
+     - 75.7
+     - 733.3
+     - 23.6
+     - 0
+     - 0
+     - proved
+     - 351
    * - ``search_gather`` at ``1a5adaf``
      - 42,123
      - 5,131.4
@@ -843,19 +859,23 @@ Synthesis gives 30,129 cells for ``search_select`` and 23,256 for ``search_gathe
 ``search_select`` (39.0 ps to spare) runs from the input ``in_elems`` through the first compare and exchange
 of the sort into its register.
 
-The hold misses of ``search_gather`` are paths from its inputs into the storage of its queues. Most of its
-4,233 port bits go through one multiplexer into a register. An input arrives after its minimum input delay
-of 33 ps and about 85 ps of buffer and multiplexer, and the clock reaches the register 180 ps after the
-clock port. The flow found about 5,200 such endpoints after clock tree synthesis. Hold repair stopped at its
-limit of buffers there (6,067 hold buffers) and again after global routing (7,276), so the routed instance
-has 42,123 cells against 23,256 after synthesis. The first attempt, at 20 % utilization and an aspect of 1, gave
-42,525 cells, -104.4 ps of hold at WC and -57.2 ps at BC, with the same path and the same stop. A smaller
-die at 35 % and an aspect of 2 shortened the clock tree by about 12 ps, which did not close the gap, and no
-setting of utilization, density or aspect is expected to take off a further 90 ps. The limit is in the input model of an instance
-laid out alone, not in the RTL. Inside ``tdm_search_stage`` these inputs come from registers on the same
-clock tree. Closing it needs either a larger allowance of hold buffers for this instance or a minimum
-input delay that includes the clock latency at the driving register, and neither is a setting of
-``syn/pnr.mk`` today.
+The hold paths of ``search_gather`` run from its inputs into the storage of its queues and its output
+register. Most of its 4,233 port bits go through one multiplexer into a register. An input arrives after
+its minimum input delay of 33 ps and about 85 ps of buffer and multiplexer, and the clock reaches the
+register 180 ps after the clock port. The flow finds 5,187 such endpoints after clock tree synthesis, with
+-134.6 ps at the worst. These inputs come from registers on the same clock tree inside
+``tdm_search_stage``, so the misses belong to the instance laid out alone, not to the RTL.
+
+Hold repair may add buffers up to a share of the cells of the instance, 20 % by default. The two earlier
+attempts stopped at that cap after clock tree synthesis (6,067 hold buffers) and again after global
+routing (7,276). At 20 % utilization and an aspect of 1 they left -104.4 ps of hold at WC and -57.2 ps at
+BC (42,525 cells), and at 35 % and an aspect of 2, which shortened the clock tree by about 12 ps, -87.2 ps
+and -52.9 ps (42,123 cells). With a cap of 100 % (``PNR_HOLD_BUFFERS_search_gather`` in ``syn/pnr.mk``)
+and the same floorplan, hold repair inserts 14,032 hold buffers after clock tree synthesis and meets hold
+there, and 824 more after global routing for 246 endpoints that the routes had pushed under 0 ps. The
+routed instance has 43,636 cells against 23,256 after synthesis. The worst hold path, at BC, runs from the
+input ``ctx_tok`` into ``out_tok`` with 23.6 ps to spare. The worst setup slack at WC falls from 283.7 ps to
+244.7 ps, on a path from ``head_list`` into ``out_tok``.
 
 ``make pnr-gate`` ran at commit ``981ae34`` on the four unit netlists that the first layouts wrote, in 12
 minutes, and every check passes. ``make pnr-gate-ingest`` on the netlist of ``6c4b74c`` passes too: both
@@ -939,8 +959,6 @@ in for these selects, and their delay has not been measured.
 What is not met
 ~~~~~~~~~~~~~~~
 
-* ``search_gather`` misses hold from its inputs at both corners (-87.2 ps at WC and -52.9 ps at BC), because
-  hold repair runs out of buffers. The results above give the cause.
 * The logic that follows the unregistered outputs of the LLL lanes and of ``lll_sr`` and ``lll_rot``
   inside ``tdm_lll`` is not laid out, and its delay against the output budget of 333 ps is not measured.
 * Each lane is laid out alone. A signal that drives several lanes in its unit (the projection of the
@@ -974,6 +992,5 @@ its input budget. The copies are now kept apart (commit ``52eb562``). The estima
 90 ps, and the worst path of its report is -3.1 ps, inside the dot products of a row, with +1.7 ps on the
 projection path. These are estimates of synthesis, not layouts, and the sub-unit is too large to lay out.
 
-``search_gather`` misses hold, with the best figures above (-87.2 ps at WC, -52.9 ps at BC, at ``1a5adaf``).
-Every other laid-out instance meets every goal. The layout settings of an instance were changed for the
-pin placement of ``llr_bank`` and for the hold misses of ``search_gather``.
+Every laid-out instance meets every goal. The layout settings of an instance were changed for the pin
+placement of ``llr_bank`` and for the hold repair of ``search_gather``.
