@@ -84,6 +84,39 @@ PNR_TOP_qr_load := tdm_qr_load
 PNR_FILES_qr_load := $(BASE_FILES) rtl/qr/tdm_qr_product.sv rtl/qr/tdm_qr_load.sv
 PNR_GROUP_qr_load := qr_load:tdm_qr_load:
 
+# Parts without a multiplier, with stand-ins for the lanes and rows laid out above
+PNR_STAND_IN := syn/pnr/stand_in
+PNR_UNITS += search_rotate llr_metric llr_soft llr_bank
+PNR_TOP_search_rotate := tdm_search_rotate_layout
+PNR_FILES_search_rotate := $(BASE_FILES) rtl/search/tdm_search_fe_bank.sv rtl/search/tdm_search_rotate.sv \
+  $(PNR_STAND_IN)/tdm_search_rotate_lane.sv syn/pnr/tdm_search_rotate_layout.sv
+PNR_GROUP_search_rotate := search_rotate:tdm_search_rotate_layout:
+PNR_TOP_llr_metric := tdm_llr_metric_layout
+PNR_FILES_llr_metric := $(BASE_FILES) rtl/llr/tdm_llr_metric.sv rtl/llr/tdm_llr_lane.sv \
+  $(addprefix $(PNR_STAND_IN)/,tdm_llr_map.sv tdm_llr_error.sv tdm_llr_energy.sv tdm_llr_sum.sv) \
+  syn/pnr/tdm_llr_metric_layout.sv
+PNR_GROUP_llr_metric := llr_metric:tdm_llr_metric_layout:
+PNR_TOP_llr_soft := tdm_llr_soft_layout
+PNR_FILES_llr_soft := $(BASE_FILES) rtl/llr/tdm_llr_soft.sv $(PNR_STAND_IN)/tdm_llr_gain.sv syn/pnr/tdm_llr_soft_layout.sv
+PNR_GROUP_llr_soft := llr_soft:tdm_llr_soft_layout:
+PNR_TOP_llr_bank := tdm_llr_bank
+PNR_FILES_llr_bank := $(BASE_FILES) rtl/llr/tdm_llr_bank.sv
+PNR_GROUP_llr_bank := llr_bank:tdm_llr_bank:
+PNR_UTILIZATION_llr_bank := 10
+
+# Sort, merges and result gathering of one search stage
+PNR_UNITS += search_select search_gather
+PNR_TOP_search_select := tdm_search_select
+PNR_FILES_search_select := $(BASE_FILES) rtl/search/tdm_search_pkg.sv rtl/search/tdm_search_sort8.sv \
+  rtl/search/tdm_search_merge.sv rtl/search/tdm_search_select.sv
+PNR_GROUP_search_select := search_select:tdm_search_select:
+PNR_TOP_search_gather := tdm_search_gather
+PNR_FILES_search_gather := $(BASE_FILES) $(COMMON_FILES) rtl/search/tdm_search_pkg.sv rtl/search/tdm_search_gather.sv
+PNR_GROUP_search_gather := search_gather:tdm_search_gather:
+PNR_UTILIZATION_search_gather := 35
+PNR_ASPECT_search_gather := 2
+PNR_HOLD_BUFFERS_search_gather := 100
+
 pnr_files = $(or $(PNR_FILES_$(1)),$(call shipped_files,tdm_$(1)))
 pnr_group = $(or $(PNR_GROUP_$(1)),$(1):tdm_$(1):)
 
@@ -91,6 +124,7 @@ pnr_group = $(or $(PNR_GROUP_$(1)),$(1):tdm_$(1):)
 pnr_command = nice $(PNR) --unit $(1) --top $(PNR_TOP_$(1)) --out $(PNR_BUILD)/$(1) --config $(PNR_CONFIG) \
   --sdc $(SYNTH_SDC) --cores $(PNR_CORES) --utilization $(or $(PNR_UTILIZATION_$(1)),40) \
   --aspect $(or $(PNR_ASPECT_$(1)),1) --density $(or $(PNR_DENSITY_$(1)),0.6) \
+  $(if $(PNR_HOLD_BUFFERS_$(1)),--hold-buffers $(PNR_HOLD_BUFFERS_$(1))) \
   --define $(MACRO_DEFINE) --models $(MACRO_MODELS) --group '$(call pnr_group,$(1))' -- $(call pnr_files,$(1))
 pnr_report_command = mkdir -p $(PNR_BUILD) && python3 $(PNR_REPORT) $(addprefix $(PNR_BUILD)/,$(PNR_UNITS)) \
   > $(PNR_BUILD)/summary.txt
