@@ -77,7 +77,6 @@ module tdm_out
   logic [RE_BYTES-1:0][LLR_W-1:0] token_bytes;
   tally_t tally;
   tally_t tally_next;
-  tally_t record_tally;
   tdm_record_t cur_record;
   logic [JOB_QUEUE_DEPTH-1:0] ended_before;
 
@@ -207,45 +206,42 @@ module tdm_out
     cur_user[U_TAG+:TAG_W] = cur_tag;
   end
 
-  // Job counts, the marker of an ended job adds nothing but the abort
+  // Add the current RE to the job counts. The tally holds the counts before the RE and is cleared
+  // when a job's first RE is loaded, to keep the job-start select (81 loads) off the adders. The
+  // marker of an ended job adds nothing but the abort.
   always_comb begin
-    tally_t base;
     logic present;
     logic prb_start;
-    base = cur_first_of_job ? '0 : tally;
     present = !cur_marker;
     prb_start = present && cur_first_of_prb;
-    tally_next = base;
-    tally_next.re_count = base.re_count + 16'(present);
-    tally_next.erased_count = base.erased_count + 16'(present && cur_gone);
-    tally_next.clip_count = base.clip_count
+    tally_next = tally;
+    tally_next.re_count = tally.re_count + 16'(present);
+    tally_next.erased_count = tally.erased_count + 16'(present && cur_gone);
+    tally_next.clip_count = tally.clip_count
                           + ((present && !cur_gone) ? 24'(cur_clip_count) : 24'd0);
-    tally_next.capped_prbs = base.capped_prbs + PRB_W'(prb_start && cur_prb_flags.capped);
-    tally_next.recomputed_prbs = base.recomputed_prbs
+    tally_next.capped_prbs = tally.capped_prbs + PRB_W'(prb_start && cur_prb_flags.capped);
+    tally_next.recomputed_prbs = tally.recomputed_prbs
                                + PRB_W'(prb_start && cur_prb_flags.recomputed);
-    tally_next.rank_def_prbs = base.rank_def_prbs + PRB_W'(prb_start && cur_prb_flags.rank_def);
-    tally_next.erased_prbs = base.erased_prbs + PRB_W'(prb_start && cur_prb_flags.erased);
-    tally_next.flagged = base.flagged
+    tally_next.rank_def_prbs = tally.rank_def_prbs + PRB_W'(prb_start && cur_prb_flags.rank_def);
+    tally_next.erased_prbs = tally.erased_prbs + PRB_W'(prb_start && cur_prb_flags.erased);
+    tally_next.flagged = tally.flagged
                        || (present && (cur_gone || cur_tightened
                                        || cur_watchdog || (cur_prb_flags != '0)));
-    tally_next.aborted = base.aborted || cur_aborted;
+    tally_next.aborted = tally.aborted || cur_aborted;
   end
-
-  // The counts include the RE from its first beat on
-  assign record_tally = (cur_beat == '0) ? tally_next : tally;
 
   always_comb begin
     cur_record = '0;
     cur_record.tag = cur_tag;
-    cur_record.status = record_tally.aborted ? STATUS_ABORTED
-                      : record_tally.flagged ? STATUS_FLAGGED : STATUS_OK;
-    cur_record.re_count = record_tally.re_count;
-    cur_record.erased_count = record_tally.erased_count;
-    cur_record.clip_count = record_tally.clip_count;
-    cur_record.capped_prbs = record_tally.capped_prbs;
-    cur_record.recomputed_prbs = record_tally.recomputed_prbs;
-    cur_record.rank_def_prbs = record_tally.rank_def_prbs;
-    cur_record.erased_prbs = record_tally.erased_prbs;
+    cur_record.status = tally_next.aborted ? STATUS_ABORTED
+                      : tally_next.flagged ? STATUS_FLAGGED : STATUS_OK;
+    cur_record.re_count = tally_next.re_count;
+    cur_record.erased_count = tally_next.erased_count;
+    cur_record.clip_count = tally_next.clip_count;
+    cur_record.capped_prbs = tally_next.capped_prbs;
+    cur_record.recomputed_prbs = tally_next.recomputed_prbs;
+    cur_record.rank_def_prbs = tally_next.rank_def_prbs;
+    cur_record.erased_prbs = tally_next.erased_prbs;
   end
 
   // Beat stage: one beat per cycle into the output register
@@ -274,11 +270,12 @@ module tdm_out
         cur_beat <= cur_beat + 1'b1;
       end
 
-      // Count the RE on its first beat, restart after the job's last one
-      if (out_load && cur_final && cur_last_of_job) begin
+      // Add the RE after its last beat, clear the counts when a job's first RE is loaded. The load
+      // is split by cur_valid to keep the output handshake off the clear.
+      if (out_load && cur_final) begin
+        tally <= (cur_last_of_job || (token_valid && token.flags.first_of_job)) ? '0 : tally_next;
+      end else if (!cur_valid && token_valid && token.flags.first_of_job) begin
         tally <= '0;
-      end else if (out_load && cur_beat == '0) begin
-        tally <= tally_next;
       end
     end
   end
