@@ -36,14 +36,20 @@ module tdm_ingest_buffers_checker
     input logic                               q_push,
     input logic [$clog2(RELEASE_DEPTH+1)-1:0] q_count,
 
-    input logic     jobs_head_valid,
-    input tdm_job_t jobs_head,
-    input tdm_job_t jobs_entry
+    input logic                                  jobs_head_valid,
+    input tdm_job_t                              jobs_head,
+    input tdm_job_t                              jobs_entry,
+    input logic     [$clog2(STARTED_JOBS)-1:0]   jobs_read_ptr,
+    input logic     [$clog2(STARTED_JOBS+1)-1:0] jobs_count,
+    input logic     [STARTED_JOBS-1:0]           jobs_live,
+    input logic     [STARTED_JOBS-1:0]           jobs_behind
 );
 
   localparam int unsigned READ_WAIT_MAX = CH_BEATS;
 
   logic [5:0] read_wait;
+  logic [STARTED_JOBS-1:0] jobs_live_expected;
+  logic [STARTED_JOBS-1:0] jobs_behind_expected;
 
   // Allocation order kept apart from the design
   logic [31:0] taken;
@@ -210,6 +216,36 @@ module tdm_ingest_buffers_checker
   assert property (@(posedge clk) disable iff (!rst_n) jobs_head_valid |-> jobs_head == jobs_entry)
   else $error("started-job head differs from the entry at the read pointer");
 
+  // Started-job masks against the pointers
+  always_comb begin
+    jobs_live_expected = '0;
+    for (int unsigned position = 0; position < STARTED_JOBS; position++) begin
+      if (position < 32'(jobs_count)) begin
+        jobs_live_expected[($clog2(STARTED_JOBS))'(32'(jobs_read_ptr) + position)] = 1'b1;
+      end
+    end
+    jobs_behind_expected = jobs_live_expected;
+    jobs_behind_expected[jobs_read_ptr] = 1'b0;
+  end
+
+  a_jobs_live :
+  assert property (@(posedge clk) disable iff (!rst_n) jobs_live == jobs_live_expected)
+  else
+    $error(
+        "started-job live mask %b, the pointers give %b",
+        $sampled(jobs_live),
+        $sampled(jobs_live_expected)
+    );
+
+  a_jobs_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) jobs_behind == jobs_behind_expected)
+  else
+    $error(
+        "started-job mask behind the head %b, the pointers give %b",
+        $sampled(jobs_behind),
+        $sampled(jobs_behind_expected)
+    );
+
 endmodule
 
 bind tdm_ingest tdm_ingest_buffers_checker u_buffers_checker (
@@ -244,5 +280,9 @@ bind tdm_ingest tdm_ingest_buffers_checker u_buffers_checker (
     .q_count(u_rebuf.q_count),
     .jobs_head_valid(u_jobs.head_valid),
     .jobs_head(u_jobs.head_job),
-    .jobs_entry(u_jobs.entries[u_jobs.read_ptr])
+    .jobs_entry(u_jobs.entries[u_jobs.read_ptr]),
+    .jobs_read_ptr(u_jobs.read_ptr),
+    .jobs_count(u_jobs.count),
+    .jobs_live(u_jobs.live),
+    .jobs_behind(u_jobs.behind)
 );

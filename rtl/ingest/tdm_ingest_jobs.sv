@@ -23,36 +23,62 @@ module tdm_ingest_jobs
 
   tdm_job_t entries[STARTED_JOBS];
   logic [PTR_W-1:0] read_ptr;
+  logic [PTR_W-1:0] next_ptr;
   logic [PTR_W-1:0] write_ptr;
+  logic [STARTED_JOBS-1:0] live;
+  logic [STARTED_JOBS-1:0] live_next;
+  logic [STARTED_JOBS-1:0] behind;
+  logic [STARTED_JOBS-1:0] behind_next;
   tdm_job_t head_next;
 
   assign full = (count == COUNT_W'(STARTED_JOBS));
   assign head_valid = (count != '0);
 
-  // Tag of any job behind the head
+  // Match the tag of any job behind the head. The entries behind the head are kept as a mask, to
+  // keep the read pointer (79 loads) off the framing decisions.
   always_comb begin
     later_match = 1'b0;
-    for (int unsigned position = 1; position < STARTED_JOBS; position++) begin
-      if (COUNT_W'(position) < count
-          && entries[PTR_W'(read_ptr + PTR_W'(position))].tag == match_tag) begin
+    for (int unsigned entry = 0; entry < STARTED_JOBS; entry++) begin
+      if (behind[entry] && entries[entry].tag == match_tag) begin
         later_match = 1'b1;
       end
     end
+  end
+
+  // Mark the entries in use and those behind the head
+  always_comb begin
+    logic [PTR_W-1:0] head_ptr;
+    live_next = live;
+    if (pop) begin
+      live_next[read_ptr] = 1'b0;
+    end
+    if (push) begin
+      live_next[write_ptr] = 1'b1;
+    end
+    head_ptr = pop ? next_ptr : read_ptr;
+    behind_next = live_next;
+    behind_next[head_ptr] = 1'b0;
   end
 
   // Pointers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_ptr <= '0;
+      next_ptr <= PTR_W'(1);
       write_ptr <= '0;
+      live <= '0;
+      behind <= '0;
       count <= '0;
     end else begin
       if (push) begin
         write_ptr <= write_ptr + PTR_W'(1);
       end
       if (pop) begin
-        read_ptr <= read_ptr + PTR_W'(1);
+        read_ptr <= next_ptr;
+        next_ptr <= next_ptr + PTR_W'(1);
       end
+      live <= live_next;
+      behind <= behind_next;
       count <= count + COUNT_W'(push) - COUNT_W'(pop);
     end
   end
@@ -69,7 +95,7 @@ module tdm_ingest_jobs
   always_comb begin
     head_next = head_job;
     if (pop) begin
-      head_next = entries[PTR_W'(read_ptr + PTR_W'(1))];
+      head_next = entries[next_ptr];
       if (push && count == COUNT_W'(1)) begin
         head_next = push_job;
       end
