@@ -637,15 +637,23 @@ never kept.
   has not been taken yet. The buffer took that word while fewer than four entries were
   taken, and only tdm_lll allocates entries, so the entry is sure to get its slot.
 * The engine keeps its PRB, reduced or still being reduced, when the writer is idle and
-  ``free`` is at least 1, or when the writer keeps its entry and ``free`` is at least 2.
+  ``free`` is at least 1. When the writer keeps its entry and ``free`` is at least 2, the
+  engine keeps its PRB only while it is still being reduced.
+
+A PRB that is already reduced at the flush, behind a kept entry, is dropped and replayed.
+Its entry would otherwise take the writer for 384 cycles after the kept one, and the early
+pass of the redo entry could not start before both were written.
 
 The recompute needs the engine, so a kept PRB that is still being reduced when the
 recompute result is offered on ``qr_i`` is abandoned then, and ``requeue`` tells tdm_qr
 to replay it. The recompute result comes after at least the QR time of the PRB (section
 "Cycle budget" of tdm_qr), so a reduction that ends within that time costs the recovery
-nothing. A kept PRB that is done but waits for the writer is never abandoned. It delays
-the recompute by at most the rest of the kept entry. tdm_qr takes no replayed or new PRB
-while ``hold`` is high, so the requeued PRB is always the last one issued from the list.
+nothing. A kept PRB that is done but waits for the writer is never abandoned. Behind an
+idle writer it delays the recompute by at most the rest of its own entry. Behind a kept
+entry, a PRB that ends its reduction between the flush and the recompute result is written
+after that entry, and can delay the redo entry by up to one more entry. tdm_qr takes no
+replayed or new PRB while ``hold`` is high, so the requeued PRB is always the last one
+issued from the list.
 
 Swap cap of a recompute
 ~~~~~~~~~~~~~~~~~~~~~~~

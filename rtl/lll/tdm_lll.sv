@@ -112,10 +112,12 @@ module tdm_lll
 
   // Keep reducing the engine's PRB through a flush when the buffer has a slot for it after the
   // writer's entry, which is then kept too. The recompute takes the engine from it if it is not
-  // done by the time the recompute result arrives, and tdm_qr then replays it.
+  // done by the time the recompute result arrives, and tdm_qr then replays it. A reduced PRB
+  // behind a kept entry is dropped, because its entry would hold the writer for a whole entry
+  // ahead of the redo entry.
   assign engine_keep = held_valid && !held_dead && !held.info.recompute
                     && (writer_idle ? (state_wr.free != '0)
-                                    : (writer_keep && state_wr.free > FREE_W'(1)));
+                                    : (writer_keep && state_wr.free > FREE_W'(1) && !core_done));
   assign recompute_waiting = qr_i.valid && in_data.info.recompute;
   assign engine_requeue = engine_kept && held_valid && !held_dead && !core_done
                        && recompute_waiting && !pre.flush;
