@@ -297,7 +297,7 @@ Entry writes
 ~~~~~~~~~~~~
 
 The writer sends the 384 words of an entry in address order, one word per transfer, and
-asserts ``commit`` with the last word (address 383). Words that the state entry layout
+asserts ``commit`` with the last word (address 383, or 351 for a redo entry, see below). Words that the state entry layout
 does not list are written as zero, and so is every word of an erased PRB except the
 header. A PRB with ``info.recompute`` set is written with ``redo`` on every word, so it
 replaces the head entry. ``prb_done`` pulses once for every committed entry. The commit
@@ -317,17 +317,19 @@ sends its words in address order.
    * - early
      - once the engine holds the PRB and the writer is idle
      - 16 to 87 (``Qh`` and ``s``), 160 to 223 (``R``) and 360 to 367 (``reg``), which the
-       reduction does not change
+       reduction does not change, then the unused words 368 to 383 and 8 to 15
    * - middle
      - once the engine has begun the final size reduction, or is done
      - 88 to 159 (``Qh_red`` and ``s_red``) and 352 to 359 (``rcp_red``), which only swaps
        change
    * - late
      - when the result is taken
-     - 0 to 15 (header), 224 to 351 (``R_red`` and ``T``) and 368 to 383, with ``commit``
-       on address 383
+     - 0 to 7 (header) and 224 to 351 (``R_red`` and ``T``), with ``commit`` on address 351
 
 The engine hands over a redo result only to a writer that has finished the middle pass. The
+late pass holds only the words that the end of the reduction sets, because it runs after
+the reduction and the front end waits for its commit. The unused words are written in the
+early pass, so that every word of the entry is still written once. The
 first word of a redo entry is word 16, which the front end reads, so a parity flip armed for
 the next word written is found.
 

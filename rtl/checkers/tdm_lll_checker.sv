@@ -222,10 +222,28 @@ module tdm_lll_checker
     result_take && held_redo |-> writer_waiting)
   else $error("redo result taken before the words that the reduction leaves alone");
 
-  // Commit only with the last word
+  // Commit only with the last word, which for a redo entry is the last word of its late pass
   a_commit_last : assert property (@(posedge clk) disable iff (!rst_n)
-    wr_valid && wr_commit |-> wr_addr == SADDR_W'(STATE_WORDS - 1) && !wr_drop)
+    wr_valid && wr_commit
+    |-> wr_addr == (wr_redo ? SADDR_W'(SA_RCP_RED - 1) : SADDR_W'(STATE_WORDS - 1)) && !wr_drop)
   else $error("commit not on the last word");
+
+  // Count the words of the entry being written, so that an entry commits with all of them
+  logic [SADDR_W-1:0] entry_words;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_words <= '0;
+    end else if (wr_drop && (!wr_valid || wr_ready)) begin
+      entry_words <= '0;
+    end else if (wr_valid && wr_ready) begin
+      entry_words <= wr_commit ? '0 : entry_words + 1'b1;
+    end
+  end
+
+  a_commit_whole : assert property (@(posedge clk) disable iff (!rst_n)
+    wr_valid && wr_ready && wr_commit |-> entry_words == SADDR_W'(STATE_WORDS - 1))
+  else $error("entry committed before all its words were written");
 
 endmodule
 

@@ -46,8 +46,10 @@ module tdm_lll_writer
   localparam int unsigned GROUP_W = SADDR_W - 3;
   localparam int unsigned HDR_PAD = HDR_WORDS * SWORD_W;
   localparam logic [SADDR_W-1:0] LAST_ADDR = SADDR_W'(STATE_WORDS - 1);
-  localparam logic [SADDR_W-1:0] LAST_EARLY_ADDR = SADDR_W'(SA_REG + 7);
+  localparam logic [SADDR_W-1:0] LAST_EARLY_ADDR = SADDR_W'(SA_QH - 1);
   localparam logic [SADDR_W-1:0] LAST_MIDDLE_ADDR = SADDR_W'(SA_RCP_RED + 7);
+  localparam logic [SADDR_W-1:0] LAST_LATE_ADDR = SADDR_W'(SA_RCP_RED - 1);
+  localparam logic [SADDR_W-1:0] HDR_SPARE_ADDR = SADDR_W'(SA_HDR + HDR_WORDS);
 
   // The recompute cap flag is kept in the first header bit above tdm_state_hdr_t, which the
   // header copy of the state buffer also protects
@@ -146,14 +148,17 @@ module tdm_lll_writer
     end
   end
 
-  // Pick the next address of the pass. The early pass takes the groups of Qh, s, R and reg, the
-  // middle pass those of Qh_red, s_red and rcp_red, and the late pass of a split entry takes
-  // the rest. The early pass starts at a word that the front end reads, so that a parity flip
-  // armed for the next word written is found.
+  // Pick the next address of the pass. The early pass takes the groups of Qh, s, R and reg and
+  // the unused words after the header and after reg, the middle pass those of Qh_red, s_red and
+  // rcp_red, and the late pass of a split entry the header, R_red and T. The unused words go in
+  // the early pass because the late pass waits for the end of the reduction. The early pass
+  // starts at a word that the front end reads, so that a parity flip armed for the next word
+  // written is found.
   function automatic logic early_group(input logic [GROUP_W-1:0] group);
     return (group >= GROUP_W'(SA_QH / 8) && group < GROUP_W'(SA_QHRED / 8))
         || (group >= GROUP_W'(SA_R / 8) && group < GROUP_W'(SA_RRED / 8))
-        || group == GROUP_W'(SA_REG / 8);
+        || group == GROUP_W'(SA_REG / 8)
+        || group == GROUP_W'(HDR_SPARE_ADDR / 8);
   endfunction
 
   always_comb begin
@@ -162,7 +167,9 @@ module tdm_lll_writer
     group = step_addr[SADDR_W-1:3];
     following_addr = step_addr;
     if (early) begin
-      if (group < GROUP_W'(SA_R / 8) && !early_group(group)) begin
+      if (step_addr == SADDR_W'(STATE_WORDS)) begin
+        following_addr = HDR_SPARE_ADDR;
+      end else if (group < GROUP_W'(SA_R / 8) && !early_group(group)) begin
         following_addr = SADDR_W'(SA_R);
       end else if (group >= GROUP_W'(SA_RRED / 8) && group < GROUP_W'(SA_REG / 8)) begin
         following_addr = SADDR_W'(SA_REG);
@@ -172,10 +179,8 @@ module tdm_lll_writer
         following_addr = SADDR_W'(SA_RCP_RED);
       end
     end else if (late) begin
-      if (group == GROUP_W'(SA_QH / 8)) begin
+      if (group == GROUP_W'(HDR_SPARE_ADDR / 8)) begin
         following_addr = SADDR_W'(SA_RRED);
-      end else if (group == GROUP_W'(SA_RCP_RED / 8)) begin
-        following_addr = SADDR_W'((SA_REG / 8 + 1) * 8);
       end
     end
   end
@@ -289,7 +294,8 @@ module tdm_lll_writer
               wr_valid <= 1'b1;
               wr_addr <= next_addr;
               wr_data <= next_word;
-              wr_commit <= next_addr == LAST_ADDR;
+              wr_commit <= late ? (next_addr == LAST_LATE_ADDR)
+                                : (!early && next_addr == LAST_ADDR);
               last_of_pass <= (early && next_addr == LAST_EARLY_ADDR)
                          || (middle && next_addr == LAST_MIDDLE_ADDR);
               next_addr <= following_addr;
