@@ -2,7 +2,7 @@
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 import tdm_regs as regs
 from tdm_model import bittrue, stimulus, sweep
@@ -564,17 +564,60 @@ async def test_parity_full_buffer_slow_head(dut):
     await run_full_buffer(dut, 317, slow_head=True)
 
 
-@cocotb.test()
-async def test_parity_two_entries(dut):
+async def recompute_timeline(dut, events):
+    """Record the cycles of each recompute: its request taken by tdm_qr, the QR result, the commit of
+    its redo entry and the pop of that entry by the search loader."""
+    qr = dut.u_qr
+    cycle = 0
+    redo_pending = False
+    while True:
+        await RisingEdge(dut.clk)
+        cycle += 1
+        if int(qr.take_recompute.value):
+            events.append(("request", cycle))
+        if int(qr.finish_fire.value) and int(qr.redo.value):
+            events.append(("QR result", cycle))
+        if int(dut.u_state_buf.commit_redo.value):
+            events.append(("redo commit", cycle))
+            redo_pending = True
+        if redo_pending and int(dut.state_rd_link.pop.value):
+            events.append(("pop", cycle))
+            redo_pending = False
+
+
+def format_timeline(events):
+    if not events:
+        return "no recompute"
+    first = events[0][1]
+    return ", ".join(f"{name} {cycle - first}" for name, cycle in events)
+
+
+def two_entries_stimulus(job, heavy):
+    stim = make_stimulus(job, 319, ebn0_db=sweep.THROUGHPUT_POINT[2])
+    if heavy:
+        # Give PRB 4 the channel and symbols of PRB 5, whose recompute takes 14 swaps and 774
+        # engine cycles, so that both recomputes are long
+        stim.prbs[4] = PrbData(H_q=stim.prbs[5].H_q.copy(), nvar_q=stim.prbs[5].nvar_q,
+                               y_q=stim.prbs[5].y_q.copy())
+    return stim
+
+
+async def run_two_entries(dut, heavy=False):
     env = await setup(dut, 319, input_gaps=0.0, backpressure=0.0)
     env.limit_cycles(200000)
     point = sweep.THROUGHPUT_POINT
     job = sweep.point_job(point, sweep.OPERATING_C[point]).with_(first_prb=60, prb_count=10)
     hit_prbs = (4, 5)
+    model_stim = two_entries_stimulus(job, heavy)
+    for index in hit_prbs:
+        prb = model_stim.prbs[index]
+        again = bittrue.prepare(prb.H_q, prb.nvar_q, job, recomputed=True)
+        dut._log.info("model: PRB %d takes %d swaps when recomputed, capped %d", index,
+                      again.swaps, again.capped)
 
     # Fill the state buffer with the output held, then release it once tdm_lll has stopped,
     # so that the search sets the pace with the buffer full
-    clean = await held_timeline(env, make_stimulus(job.with_(tag=1), 319, ebn0_db=point[2]))
+    clean = await held_timeline(env, two_entries_stimulus(job.with_(tag=1), heavy))
     dut._log.info("clean job: commits at %s, released at %s (cycle, commits, LLL busy), idle "
                   "after %d cycles", clean["commits"], clean["released"], clean["idle"])
     if clean["released"][1] < hit_prbs[-1] + 1:
@@ -584,13 +627,17 @@ async def test_parity_two_entries(dut):
     # Flip a front-end word of each of the two entries, about 300 words before each commits,
     # so that both hits are repaired by a recompute after the release
     await clear_events(env)
-    stim = make_stimulus(job.with_(tag=10), 319, ebn0_db=point[2])
+    stim = two_entries_stimulus(job.with_(tag=10), heavy)
     for index in hit_prbs:
         stim.prbs[index].recomputed = True
         stim.prbs[index].may_erase = True
     allow_replays([stim], 0, hit_prbs[0], count=5)
     arm_at = tuple(clean["commits"][index + 1] - 300 for index in hit_prbs)
+    timeline = []
+    watch = cocotb.start_soon(recompute_timeline(dut, timeline))
     hit = await held_timeline(env, stim, arm_at=arm_at, release_at=clean["released"][0])
+    watch.cancel()
+    dut._log.info("recompute timeline, cycles from the first request: %s", format_timeline(timeline))
     events = await read_events(env)
     hits = [entry for entry in await read_log(env) if entry[0] >> regs.EV_PARITY_STATE & 1]
     dut._log.info("hits: armed at cycles %s, released at %s, first parity event at %s (cycle, "
@@ -604,10 +651,23 @@ async def test_parity_two_entries(dut):
                          f"expected one entry each for {want}")
     if hit["hit"] is None or hit["hit"][0] < hit["released"][0]:
         raise CheckError(f"first parity event at {hit['hit']}, expected it after the release")
-    report_recovery(env, "state parity on two consecutive entries", hit["idle"] - clean["idle"])
+    name = "state parity on two consecutive entries"
+    if heavy:
+        name += " with two long recomputes"
+    report_recovery(env, name, hit["idle"] - clean["idle"])
 
     # Run the next job bit-exact with pauses and backpressure
     env.set_pauses(0.2, 0.3)
     await env.run_job(make_stimulus(job.with_(tag=31, first_prb=9, prb_count=1), 320,
                                     ebn0_db=point[2]))
     await env.finish()
+
+
+@cocotb.test()
+async def test_parity_two_entries(dut):
+    await run_two_entries(dut)
+
+
+@cocotb.test()
+async def test_parity_two_entries_heavy(dut):
+    await run_two_entries(dut, heavy=True)
