@@ -713,7 +713,8 @@ Two tests measure the recovery on a 4-PRB 8x8 64QAM job whose last PRB needs 50 
 ``swap_cap`` 255. The job runs once clean and then once per hit on the second-last PRB,
 and the figure is the delay that the hit adds to the commit of the last PRB. Both tests
 fail when a hit adds more than 2,000 cycles. The figures below were measured by
-``make test TESTS=recompute,recompute_heavy`` at commit ``b1bea7a``.
+``make test TESTS=recompute,recompute_heavy`` at commit ``f96ac01``. At ``b1bea7a`` the hit
+380 cycles before the end gave 1,441, and the others the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -726,7 +727,7 @@ fail when a hit adds more than 2,000 cycles. The figures below were measured by
      - 1,214 and 1,374
    * - 380 cycles before the end of its reduction
      - replayed
-     - 1,441
+     - 1,435
    * - at 0.9 of its reduction and 4 cycles before its end
      - kept
      - 0 and 0
@@ -766,7 +767,7 @@ tdm_lll and tdm_state_buf are all idle with every entry loaded, against the same
 without the hit, in which the front end resumes at the same time. The delay added to the
 commit of the job's last PRB is the same. Each test fails when a hit adds more than 2,000
 cycles. The figures below were measured by ``make test TESTS=recompute_full`` at commit
-``b1bea7a``.
+``f96ac01``, where the late pass of the redo entry is 24 words shorter than at ``b1bea7a``.
 
 .. list-table::
    :header-rows: 1
@@ -777,27 +778,118 @@ cycles. The figures below were measured by ``make test TESTS=recompute_full`` at
    * - at 0.5 and 0.9 of the engine PRB's reduction, 4 cycles before its end, and 40 and
        400 cycles after it (``test_full_buffer_heavy``)
      - 771
-     - 1,720, 1,728, 1,723, 1,715 and 1,716
+     - 1,696, 1,696, 1,696, 1,698 and 1,698 (1,715 to 1,728 at ``b1bea7a``)
    * - at 0.9 of the reduction and 40 cycles after it, with two light PRBs behind the
        engine's (``test_full_buffer_busy_qr``)
      - 743
-     - 1,699 and 1,692
+     - 1,675 and 1,669 (1,699 and 1,692)
    * - the same two points with the head PRB whose recompute takes longest among 3,000
        i.i.d. channels, 22 swaps at ``swap_cap`` 255 (``test_full_buffer_slow_recompute``)
      - 852
-     - 1,801 and 1,800
+     - 1,777 and 1,777 (1,801 and 1,800)
 
 On the design of commit ``5420c17``, before the redo entry was split and before the change
 of the tdm_qr column update, the same cases added 1,940 to 1,947 cycles, and the slowest
 recompute added 2,024 and 2,026 cycles, above the limit. With the early pass alone (commit
 ``d13b747``) they added 1,773 to 1,804 cycles, and 1,881 with the slowest recompute.
 
-Of the 1,728 cycles, about 356 are the QR of the recompute, 771 its reduction, 160 the late
-pass of the redo write and 384 the second read of the head entry by the testbench front end.
+Of the 1,728 cycles at ``b1bea7a``, about 356 are the QR of the recompute, 771 its
+reduction, 160 the late pass of the redo write (136 at ``f96ac01``) and 384 the second read of the head entry by the testbench front end.
 The loader of tdm_search reads the entry again only from the consumer that failed. The drain
 of tdm_qr adds at most the depth of its pipelines. The engine cycles of the recomputes of
 773 and 852 cycles at commit ``5420c17`` match the step table exactly: 6 or 3 for each size
 reduction of the loop, 5 for each Lovasz test, 19 for each swap, 6 or 4 for each size
 reduction of the final pass, 3 for each one-half correction and 1 more. With 16 swaps there are at most 40 Lovasz tests, so a recompute of
 8 layers takes at most 997 cycles. No channel drawn comes near that bound, but a head PRB
-that reached it would add about 1,950 cycles in this testbench.
+that reached it would add about 1,920 cycles in this testbench.
+
+Two hits on consecutive entries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The front end reads the state buffer in order and sends its next request only after the
+redo entry of the last one is committed and loaded. When two consecutive entries hold a
+parity error, the hit on the second one is found only once the first PRB has been
+recomputed, written and read again, so the two recomputes run one after the other. The
+second hit costs the whole recompute path again, with only one PRB of search work to hide
+it, where the first had the PRBs already loaded into the search.
+
+``top_parity_two_entries`` runs the throughput point on 10 PRBs with the output held until
+the state buffer is full, and hits the front-end words of PRBs 4 and 5. The table gives the
+cycles of each step from the first request taken by tdm_qr, as the test reports them, and
+the figure, which is the delay that both hits add to the idle time, measured by
+``make test TESTS=top_parity_two_entries``. The column of
+``8c643d9`` was read by the same monitor of the internal signals in a run at that commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - commit ``8c643d9``
+     - commit ``f96ac01``
+     - ``top_parity_two_entries_heavy`` at ``f96ac01``
+   * - first request taken by tdm_qr
+     - 0
+     - 0
+     - 0
+   * - its QR result
+     - 355
+     - 355
+     - 355
+   * - its redo entry committed
+     - 937
+     - 746
+     - 1,267
+   * - that entry popped by the loader
+     - 1,454
+     - 1,263
+     - 1,784
+   * - second request taken by tdm_qr
+     - 1,567
+     - 1,383
+     - 1,895
+   * - its QR result
+     - 1,922
+     - 1,738
+     - 2,250
+   * - its redo entry committed
+     - 2,858
+     - 2,651
+     - 3,162
+   * - that entry popped by the loader
+     - 3,375
+     - 3,168
+     - 3,679
+   * - cycles added to the idle time (limit 2,000)
+     - 2,060
+     - 1,853
+     - 2,369, missed
+
+The first recompute needs 195 engine cycles and the second, with 14 swaps, 774. Between
+the two requests the loader reads the first redo entry for all its consumers (517 cycles)
+and then the header and front-end words of the second entry up to the flipped word (113
+cycles).
+
+At ``8c643d9`` the first redo entry waited behind two kept entries. The writer was writing
+PRB 6 when the flush came, and the engine held PRB 7, already reduced. The entry of PRB 7
+took the writer from cycle 162 to 547, so the redo entry was written from cycle 548, whole,
+after its reduction had ended. A reduced engine PRB behind a kept entry is now dropped and
+replayed (see "Kept PRBs"), and the redo entry starts at cycle 357, as the recompute enters
+the engine. The late pass, which waits for the end of the reduction, no longer writes the
+unused words of the entry (section "Entry writes" of tdm_lll), which shortens it by 24
+cycles. That brings the second redo entry forward, because its late pass starts when its
+reduction ends. The first one is set by its 384 words, because its reduction ends before the
+writer is through the early and middle passes.
+
+``top_parity_two_entries_heavy`` gives PRB 4 the channel and symbols of PRB 5, so that both
+recomputes take 774 engine cycles, as neighbouring PRBs with similar channels can. The first
+redo entry then commits when its late pass ends after its reduction, 521 cycles later than
+with the light first PRB, and every later step moves with it. The test adds 2,369 cycles and
+fails. Two recomputes at the bound of 997 engine cycles would add about 450 more.
+
+What remains is the two recompute paths themselves: the QR of each PRB (355 cycles), the
+reduction, the late pass (136 cycles) and the second read of the first entry. The second
+request could come earlier only if the front end checked the entry behind the head during a
+recompute and tdm_qr and tdm_lll took a second recompute before the first redo entry has
+committed. That needs a read of the second entry of the state buffer, a redo entry written
+to an entry other than the head, the channel entry of the second PRB while the first one
+still holds the oldest, and flush rules for a recompute behind a recompute.
