@@ -14,9 +14,10 @@ followed by a colon and the reason, as a bullet at the start of a line::
 
     * ``qr_basic.test_rank_deficient``: the pivot floor is not applied yet
 
-* ``top_parity_two_entries``: two repairable state parity hits on consecutive entries, with the
-  state buffer full at the throughput point, add 2,060 cycles to the time to idle, counted
-  together, against the specification's 2,000, because the two recomputes run one after the other
+* ``top_parity_two_entries_heavy``: two state parity hits on consecutive entries whose recomputes
+  both take 774 engine cycles, with the state buffer full at the throughput point, add 2,369 cycles
+  to the time to idle against the specification's 2,000, because the second hit is found only after
+  the first redo entry is committed and read again, so the two recomputes run one after the other
 
 Failing on Verilator only
 ~~~~~~~~~~~~~~~~~~~~~~~~~
