@@ -150,7 +150,9 @@ module tdm_search_expand #(
   logic signed [LANES-1:0][SYM_W-1:0] symbol;
   logic signed [LANES-1:0][B_W-1:0] b_1;
   logic [LANES-1:0][MET_W-1:0] pm_1;
-  logic signed [LANES-1:0][VAL_W-1:0] diag_1;
+  // Keep one copy of the diagonal per lane, because synthesis would otherwise merge them into one
+  // register that drives the products of all lanes.
+  (* keep *) logic signed [LANES-1:0][VAL_W-1:0] diag_1;
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
