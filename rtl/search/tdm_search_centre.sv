@@ -178,11 +178,15 @@ module tdm_search_centre #(
 
   // Cancel the interference
   logic signed [LANES-1:0][B_W-1:0] b;
+  // Keep one copy of the mantissa per lane, because synthesis would otherwise merge them into one
+  // register that drives the centre products of all lanes.
+  (* keep *) logic [LANES-1:0][RCP_MANT_W-1:0] mant;
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       b[lane] <= sat_b((SUM_W + 1)'($signed(yred[TREE_DEPTH+2]))
                      - (SUM_W + 1)'($signed(tree[TREE_DEPTH][lane][0])));
+      mant[lane] <= rcp[TREE_DEPTH+2].mant;
     end
     rcp[TREE_DEPTH+3] <= rcp[TREE_DEPTH+2];
   end
@@ -194,9 +198,8 @@ module tdm_search_centre #(
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      centre_high[lane] <= $signed(b[lane])
-                         * $signed({1'b0, rcp[TREE_DEPTH+3].mant[RCP_MANT_W-1:MANT_LOW_W]});
-      centre_low[lane] <= $signed(b[lane]) * $signed({1'b0, rcp[TREE_DEPTH+3].mant[MANT_LOW_W-1:0]});
+      centre_high[lane] <= $signed(b[lane]) * $signed({1'b0, mant[lane][RCP_MANT_W-1:MANT_LOW_W]});
+      centre_low[lane] <= $signed(b[lane]) * $signed({1'b0, mant[lane][MANT_LOW_W-1:0]});
     end
     b_hold[0] <= b;
     rcp[TREE_DEPTH+4] <= rcp[TREE_DEPTH+3];
