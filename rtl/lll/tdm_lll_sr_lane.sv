@@ -56,20 +56,23 @@ module tdm_lll_sr_lane
   typedef logic signed [TENT_W-1:0] tent_t;
   typedef logic signed [T_HALF_W-1:0] t_half_t;
 
-  // Coefficient, one copy for the W products and one for the T products. The copies are
-  // kept, because synthesis would otherwise merge them back into one register.
-  (* keep *) mu_t mu_w_re;
-  (* keep *) mu_t mu_w_im;
-  (* keep *) mu_t mu_t_re;
-  (* keep *) mu_t mu_t_im;
+  // Coefficient, one copy for each pair of products of W, T and T^-1 (index 0 for the real part of
+  // the column or row, 1 for the imaginary part). The copies are kept, because synthesis would
+  // otherwise merge them back into registers of 32 to 50 loads.
+  (* keep *) mu_t mu_w_re [2];
+  (* keep *) mu_t mu_w_im [2];
+  (* keep *) mu_t mu_t_re [2];
+  (* keep *) mu_t mu_t_im [2];
+  (* keep *) mu_t mu_ti_re [2];
+  (* keep *) mu_t mu_ti_im [2];
 
-  // Column operands
-  work_t col_w_re;
-  work_t col_w_im;
-  tent_t col_t_re;
-  tent_t col_t_im;
-  tent_t row_ti_re;
-  tent_t row_ti_im;
+  // Column and row operands, one copy for each part of the coefficient (index 0 real, 1 imaginary)
+  (* keep *) work_t col_w_re [2];
+  (* keep *) work_t col_w_im [2];
+  (* keep *) tent_t col_t_re [2];
+  (* keep *) tent_t col_t_im [2];
+  (* keep *) tent_t row_ti_re [2];
+  (* keep *) tent_t row_ti_im [2];
   work_t tgt_w_re;
   work_t tgt_w_im;
   tent_t tgt_t_re;
@@ -124,21 +127,27 @@ module tdm_lll_sr_lane
   // Register the coefficient and the operands of the update
   always_ff @(posedge clk) begin
     if (load_mu) begin
-      mu_w_re <= mu_re;
-      mu_w_im <= mu_im;
-      mu_t_re <= mu_re;
-      mu_t_im <= mu_im;
+      for (int part = 0; part < 2; part++) begin
+        mu_w_re[part] <= mu_re;
+        mu_w_im[part] <= mu_im;
+        mu_t_re[part] <= mu_re;
+        mu_t_im[part] <= mu_im;
+        mu_ti_re[part] <= mu_re;
+        mu_ti_im[part] <= mu_im;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (round) begin
-      col_w_re <= sel_col_w_re;
-      col_w_im <= sel_col_w_im;
-      col_t_re <= sel_col_t_re;
-      col_t_im <= sel_col_t_im;
-      row_ti_re <= sel_row_ti_re;
-      row_ti_im <= sel_row_ti_im;
+      for (int part = 0; part < 2; part++) begin
+        col_w_re[part] <= sel_col_w_re;
+        col_w_im[part] <= sel_col_w_im;
+        col_t_re[part] <= sel_col_t_re;
+        col_t_im[part] <= sel_col_t_im;
+        row_ti_re[part] <= sel_row_ti_re;
+        row_ti_im[part] <= sel_row_ti_im;
+      end
     end
   end
 
@@ -166,30 +175,30 @@ module tdm_lll_sr_lane
   // Lane products
   always_ff @(posedge clk) begin
     if (product) begin
-      mp_rr_high <= mu_w_re * $signed(col_w_re[WORK_W-1:SPLIT]);
-      mp_ii_high <= mu_w_im * $signed(col_w_im[WORK_W-1:SPLIT]);
-      mp_ri_high <= mu_w_re * $signed(col_w_im[WORK_W-1:SPLIT]);
-      mp_ir_high <= mu_w_im * $signed(col_w_re[WORK_W-1:SPLIT]);
-      mp_rr_low <= mu_w_re * $signed({1'b0, col_w_re[SPLIT-1:0]});
-      mp_ii_low <= mu_w_im * $signed({1'b0, col_w_im[SPLIT-1:0]});
-      mp_ri_low <= mu_w_re * $signed({1'b0, col_w_im[SPLIT-1:0]});
-      mp_ir_low <= mu_w_im * $signed({1'b0, col_w_re[SPLIT-1:0]});
-      tp_rr[0] <= $signed({1'b0, mu_t_re[MU_HALF-1:0]}) * col_t_re;
-      tp_ii[0] <= $signed({1'b0, mu_t_im[MU_HALF-1:0]}) * col_t_im;
-      tp_ri[0] <= $signed({1'b0, mu_t_re[MU_HALF-1:0]}) * col_t_im;
-      tp_ir[0] <= $signed({1'b0, mu_t_im[MU_HALF-1:0]}) * col_t_re;
-      ip_rr[0] <= $signed({1'b0, mu_t_re[MU_HALF-1:0]}) * row_ti_re;
-      ip_ii[0] <= $signed({1'b0, mu_t_im[MU_HALF-1:0]}) * row_ti_im;
-      ip_ri[0] <= $signed({1'b0, mu_t_re[MU_HALF-1:0]}) * row_ti_im;
-      ip_ir[0] <= $signed({1'b0, mu_t_im[MU_HALF-1:0]}) * row_ti_re;
-      tp_rr[1] <= $signed(mu_t_re[MU_W-1:MU_HALF]) * col_t_re;
-      tp_ii[1] <= $signed(mu_t_im[MU_W-1:MU_HALF]) * col_t_im;
-      tp_ri[1] <= $signed(mu_t_re[MU_W-1:MU_HALF]) * col_t_im;
-      tp_ir[1] <= $signed(mu_t_im[MU_W-1:MU_HALF]) * col_t_re;
-      ip_rr[1] <= $signed(mu_t_re[MU_W-1:MU_HALF]) * row_ti_re;
-      ip_ii[1] <= $signed(mu_t_im[MU_W-1:MU_HALF]) * row_ti_im;
-      ip_ri[1] <= $signed(mu_t_re[MU_W-1:MU_HALF]) * row_ti_im;
-      ip_ir[1] <= $signed(mu_t_im[MU_W-1:MU_HALF]) * row_ti_re;
+      mp_rr_high <= mu_w_re[0] * $signed(col_w_re[0][WORK_W-1:SPLIT]);
+      mp_ii_high <= mu_w_im[1] * $signed(col_w_im[1][WORK_W-1:SPLIT]);
+      mp_ri_high <= mu_w_re[1] * $signed(col_w_im[0][WORK_W-1:SPLIT]);
+      mp_ir_high <= mu_w_im[0] * $signed(col_w_re[1][WORK_W-1:SPLIT]);
+      mp_rr_low <= mu_w_re[0] * $signed({1'b0, col_w_re[0][SPLIT-1:0]});
+      mp_ii_low <= mu_w_im[1] * $signed({1'b0, col_w_im[1][SPLIT-1:0]});
+      mp_ri_low <= mu_w_re[1] * $signed({1'b0, col_w_im[0][SPLIT-1:0]});
+      mp_ir_low <= mu_w_im[0] * $signed({1'b0, col_w_re[1][SPLIT-1:0]});
+      tp_rr[0] <= $signed({1'b0, mu_t_re[0][MU_HALF-1:0]}) * col_t_re[0];
+      tp_ii[0] <= $signed({1'b0, mu_t_im[1][MU_HALF-1:0]}) * col_t_im[1];
+      tp_ri[0] <= $signed({1'b0, mu_t_re[1][MU_HALF-1:0]}) * col_t_im[0];
+      tp_ir[0] <= $signed({1'b0, mu_t_im[0][MU_HALF-1:0]}) * col_t_re[1];
+      ip_rr[0] <= $signed({1'b0, mu_ti_re[0][MU_HALF-1:0]}) * row_ti_re[0];
+      ip_ii[0] <= $signed({1'b0, mu_ti_im[1][MU_HALF-1:0]}) * row_ti_im[1];
+      ip_ri[0] <= $signed({1'b0, mu_ti_re[1][MU_HALF-1:0]}) * row_ti_im[0];
+      ip_ir[0] <= $signed({1'b0, mu_ti_im[0][MU_HALF-1:0]}) * row_ti_re[1];
+      tp_rr[1] <= $signed(mu_t_re[0][MU_W-1:MU_HALF]) * col_t_re[0];
+      tp_ii[1] <= $signed(mu_t_im[1][MU_W-1:MU_HALF]) * col_t_im[1];
+      tp_ri[1] <= $signed(mu_t_re[1][MU_W-1:MU_HALF]) * col_t_im[0];
+      tp_ir[1] <= $signed(mu_t_im[0][MU_W-1:MU_HALF]) * col_t_re[1];
+      ip_rr[1] <= $signed(mu_ti_re[0][MU_W-1:MU_HALF]) * row_ti_re[0];
+      ip_ii[1] <= $signed(mu_ti_im[1][MU_W-1:MU_HALF]) * row_ti_im[1];
+      ip_ri[1] <= $signed(mu_ti_re[1][MU_W-1:MU_HALF]) * row_ti_im[0];
+      ip_ir[1] <= $signed(mu_ti_im[0][MU_W-1:MU_HALF]) * row_ti_re[1];
     end
   end
 
