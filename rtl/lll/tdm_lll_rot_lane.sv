@@ -37,10 +37,11 @@ module tdm_lll_rot_lane
   typedef logic signed [WORK_W-1:0] work_t;
   typedef logic signed [G_W-1:0] coef_t;
 
-  // Rotation coefficients, kept apart from the copies of the other lanes in synthesis
-  (* keep *) coef_t ga_re;
-  (* keep *) coef_t ga_im;
-  (* keep *) coef_t gc;
+  // Rotation coefficients, one copy per row operand (x.re, x.im, y.re and y.im), kept apart from
+  // each other and from the copies of the other lanes in synthesis
+  (* keep *) coef_t ga_re [4];
+  (* keep *) coef_t ga_im [4];
+  (* keep *) coef_t gc [4];
 
   // One copy of each row operand per coefficient (ga.re, ga.im and gc)
   (* keep *) work_t rot_x_re [3];
@@ -72,9 +73,11 @@ module tdm_lll_rot_lane
   // Register the coefficients
   always_ff @(posedge clk) begin
     if (coef_round) begin
-      ga_re <= ga_re_next;
-      ga_im <= ga_im_next;
-      gc <= gc_next;
+      for (int copy = 0; copy < 4; copy++) begin
+        ga_re[copy] <= ga_re_next;
+        ga_im[copy] <= ga_im_next;
+        gc[copy] <= gc_next;
+      end
     end
   end
 
@@ -93,30 +96,30 @@ module tdm_lll_rot_lane
   // Rotation products, each split at bit 12 of the row operand
   always_ff @(posedge clk) begin
     if (rotate) begin
-      rp_high[0] <= ga_re * $signed(rot_x_re[0][WORK_W-1:SPLIT]);
-      rp_high[1] <= ga_im * $signed(rot_x_im[1][WORK_W-1:SPLIT]);
-      rp_high[2] <= ga_re * $signed(rot_x_im[0][WORK_W-1:SPLIT]);
-      rp_high[3] <= ga_im * $signed(rot_x_re[1][WORK_W-1:SPLIT]);
-      rp_high[4] <= gc * $signed(rot_y_re[2][WORK_W-1:SPLIT]);
-      rp_high[5] <= gc * $signed(rot_y_im[2][WORK_W-1:SPLIT]);
-      rp_high[6] <= gc * $signed(rot_x_re[2][WORK_W-1:SPLIT]);
-      rp_high[7] <= gc * $signed(rot_x_im[2][WORK_W-1:SPLIT]);
-      rp_high[8] <= ga_re * $signed(rot_y_re[0][WORK_W-1:SPLIT]);
-      rp_high[9] <= ga_im * $signed(rot_y_im[1][WORK_W-1:SPLIT]);
-      rp_high[10] <= ga_re * $signed(rot_y_im[0][WORK_W-1:SPLIT]);
-      rp_high[11] <= ga_im * $signed(rot_y_re[1][WORK_W-1:SPLIT]);
-      rp_low[0] <= ga_re * $signed({1'b0, rot_x_re[0][SPLIT-1:0]});
-      rp_low[1] <= ga_im * $signed({1'b0, rot_x_im[1][SPLIT-1:0]});
-      rp_low[2] <= ga_re * $signed({1'b0, rot_x_im[0][SPLIT-1:0]});
-      rp_low[3] <= ga_im * $signed({1'b0, rot_x_re[1][SPLIT-1:0]});
-      rp_low[4] <= gc * $signed({1'b0, rot_y_re[2][SPLIT-1:0]});
-      rp_low[5] <= gc * $signed({1'b0, rot_y_im[2][SPLIT-1:0]});
-      rp_low[6] <= gc * $signed({1'b0, rot_x_re[2][SPLIT-1:0]});
-      rp_low[7] <= gc * $signed({1'b0, rot_x_im[2][SPLIT-1:0]});
-      rp_low[8] <= ga_re * $signed({1'b0, rot_y_re[0][SPLIT-1:0]});
-      rp_low[9] <= ga_im * $signed({1'b0, rot_y_im[1][SPLIT-1:0]});
-      rp_low[10] <= ga_re * $signed({1'b0, rot_y_im[0][SPLIT-1:0]});
-      rp_low[11] <= ga_im * $signed({1'b0, rot_y_re[1][SPLIT-1:0]});
+      rp_high[0] <= ga_re[0] * $signed(rot_x_re[0][WORK_W-1:SPLIT]);
+      rp_high[1] <= ga_im[1] * $signed(rot_x_im[1][WORK_W-1:SPLIT]);
+      rp_high[2] <= ga_re[1] * $signed(rot_x_im[0][WORK_W-1:SPLIT]);
+      rp_high[3] <= ga_im[0] * $signed(rot_x_re[1][WORK_W-1:SPLIT]);
+      rp_high[4] <= gc[2] * $signed(rot_y_re[2][WORK_W-1:SPLIT]);
+      rp_high[5] <= gc[3] * $signed(rot_y_im[2][WORK_W-1:SPLIT]);
+      rp_high[6] <= gc[0] * $signed(rot_x_re[2][WORK_W-1:SPLIT]);
+      rp_high[7] <= gc[1] * $signed(rot_x_im[2][WORK_W-1:SPLIT]);
+      rp_high[8] <= ga_re[2] * $signed(rot_y_re[0][WORK_W-1:SPLIT]);
+      rp_high[9] <= ga_im[3] * $signed(rot_y_im[1][WORK_W-1:SPLIT]);
+      rp_high[10] <= ga_re[3] * $signed(rot_y_im[0][WORK_W-1:SPLIT]);
+      rp_high[11] <= ga_im[2] * $signed(rot_y_re[1][WORK_W-1:SPLIT]);
+      rp_low[0] <= ga_re[0] * $signed({1'b0, rot_x_re[0][SPLIT-1:0]});
+      rp_low[1] <= ga_im[1] * $signed({1'b0, rot_x_im[1][SPLIT-1:0]});
+      rp_low[2] <= ga_re[1] * $signed({1'b0, rot_x_im[0][SPLIT-1:0]});
+      rp_low[3] <= ga_im[0] * $signed({1'b0, rot_x_re[1][SPLIT-1:0]});
+      rp_low[4] <= gc[2] * $signed({1'b0, rot_y_re[2][SPLIT-1:0]});
+      rp_low[5] <= gc[3] * $signed({1'b0, rot_y_im[2][SPLIT-1:0]});
+      rp_low[6] <= gc[0] * $signed({1'b0, rot_x_re[2][SPLIT-1:0]});
+      rp_low[7] <= gc[1] * $signed({1'b0, rot_x_im[2][SPLIT-1:0]});
+      rp_low[8] <= ga_re[2] * $signed({1'b0, rot_y_re[0][SPLIT-1:0]});
+      rp_low[9] <= ga_im[3] * $signed({1'b0, rot_y_im[1][SPLIT-1:0]});
+      rp_low[10] <= ga_re[3] * $signed({1'b0, rot_y_im[0][SPLIT-1:0]});
+      rp_low[11] <= ga_im[2] * $signed({1'b0, rot_y_re[1][SPLIT-1:0]});
     end
   end
 
