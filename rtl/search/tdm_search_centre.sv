@@ -210,11 +210,9 @@ module tdm_search_centre #(
   logic signed [SHIFT_SUM_W-1:0] amount;
   logic [SHIFT_SUM_W-1:0] left_next;
   logic [SHIFT_SUM_W-1:0] right_next;
-  // Keep one copy of the shift per lane, because synthesis would otherwise merge them into one
-  // register that drives the shifters of all lanes.
-  (* keep *) logic [LANES-1:0][SHIFT_SUM_W-1:0] left;
-  (* keep *) logic [LANES-1:0][SHIFT_SUM_W-1:0] right;
-  (* keep *) logic [LANES-1:0] shift_left;
+  logic [SHIFT_SUM_W-1:0] left;
+  logic [SHIFT_SUM_W-1:0] right;
+  logic shift_left;
 
   assign amount = SHIFT_SUM_W'(19) + SHIFT_SUM_W'(rcp[TREE_DEPTH+4].shift);
   assign left_next = (-amount > $signed(SHIFT_SUM_W'(LEFT_MAX))) ? SHIFT_SUM_W'(LEFT_MAX) : -amount;
@@ -225,10 +223,10 @@ module tdm_search_centre #(
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       product[lane] <= (CEN_PROD_W'($signed(centre_high[lane])) <<< MANT_LOW_W)
                      + CEN_PROD_W'($signed(centre_low[lane]));
-      left[lane] <= left_next;
-      right[lane] <= right_next;
-      shift_left[lane] <= (amount <= 0);
     end
+    left <= left_next;
+    right <= right_next;
+    shift_left <= (amount <= 0);
     b_hold[1] <= b_hold[0];
   end
 
@@ -238,13 +236,13 @@ module tdm_search_centre #(
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      if (shift_left[lane]) begin
-        shifted[lane] <= SHIFTED_W'($signed(product[lane])) <<< left[lane];
+      if (shift_left) begin
+        shifted[lane] <= SHIFTED_W'($signed(product[lane])) <<< left;
       end else begin
-        shifted[lane] <= SHIFTED_W'($signed(product[lane])) >>> right[lane];
+        shifted[lane] <= SHIFTED_W'($signed(product[lane])) >>> right;
       end
     end
-    round_up <= !shift_left[0];
+    round_up <= !shift_left;
     b_hold[2] <= b_hold[1];
   end
 
