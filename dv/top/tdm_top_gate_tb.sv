@@ -18,6 +18,8 @@ module tdm_top_gate_tb;
   localparam int unsigned OP_STREAMS = 3;
   localparam int unsigned OP_DRAIN = 4;
   localparam int unsigned OP_IDLE = 5;
+  localparam int unsigned OP_HOLD = 6;
+  localparam int unsigned OP_SETTLE = 7;
 
   typedef struct packed {
     logic [3:0] op;
@@ -87,6 +89,7 @@ module tdm_top_gate_tb;
   logic [2:0] pauses[$];
 
   bit running = 1'b0;
+  bit hold_output = 1'b0;
   bit failed = 1'b0;
   int unsigned cycle = 0;
   int unsigned last_move = 0;
@@ -194,7 +197,7 @@ module tdm_top_gate_tb;
       if (!next_line(fd, "registers.txt", number, line)) break;
       fields  = $sscanf(line, "%h %h %h %h %s", op.op, op.address, op.data, op.mask, rest);
       unknown = $isunknown({op.op, op.address, op.data, op.mask});
-      if (fields != 4 || unknown || op.op > OP_IDLE) begin
+      if (fields != 4 || unknown || op.op > OP_SETTLE) begin
         fail($sformatf("registers.txt line %0d unparsed: '%s'", number, line));
       end
       script.push_back(op);
@@ -359,7 +362,7 @@ module tdm_top_gate_tb;
         last_move = cycle;
       end
       @(posedge clk);
-      #0.5 m_axis_llr_tready = !pauses[cycle%PAUSE_LENGTH][2];
+      #0.5 m_axis_llr_tready = !hold_output && !pauses[cycle%PAUSE_LENGTH][2];
     end
   endtask
 
@@ -465,6 +468,18 @@ module tdm_top_gate_tb;
             #0.5;
           end
           $display("gate top: %0d LLR beats have left at cycle %0d", checked, cycle);
+        end
+        OP_HOLD: begin
+          hold_output = op.data[0];
+          $display("gate top: output %s at cycle %0d", hold_output ? "held" : "released", cycle);
+        end
+        OP_SETTLE: begin
+          while (channel_sent < channel_allowed || received_sent < received_allowed
+                 || (op.data[0] && !m_axis_llr_tvalid)) begin
+            @(posedge clk);
+            #0.5;
+          end
+          $display("gate top: every released beat taken at cycle %0d, LLR valid %b", cycle, m_axis_llr_tvalid);
         end
         default: begin
           repeat (op.data) @(posedge clk);
