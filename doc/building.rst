@@ -57,12 +57,12 @@ Targets
        subset of each unit test on the netlist (``GATE_UNITS``, ``GATE_FILTER_<unit>``). Not part of
        ``make ci``.
    * - ``make gate-top-sv``, ``make gate-top``, ``make gate-top-reset``
-     - Run the short top-level case through a plain testbench, the same case through cocotb, and the
-       reset from unknown values on the netlist of the whole design that ``make synth`` writes
-       (``GATE_TOP_NETLIST``). Not part of ``make ci``.
+     - Run one top-level case (``GATE_TOP_CASE``) through a plain testbench, the short case through
+       cocotb, and the reset from unknown values on the netlist of the whole design that ``make synth``
+       writes (``GATE_TOP_NETLIST``). Not part of ``make ci``.
    * - ``make gate-top-case``, ``make gate-top-sv-rtl``
-     - Write the files of the plain testbench's case with the model (``GATE_TOP_CASE``, ``short`` or
-       ``layers``), and run that testbench on the RTL build.
+     - Write the files of the plain testbench's case with the model (``GATE_TOP_CASE``), and run that
+       testbench on the RTL build.
    * - ``make throughput``
      - Runs the throughput target job through ``tdm_top``. Not part of ``make ci``.
    * - ``make accuracy``
@@ -107,6 +107,9 @@ These variables change a run:
    * - ``REQUIRE_ALL``
      - ``1``
      - with ``1``, a unit or top that does not exist yet fails lint and elab instead of being skipped
+   * - ``GATE_TOP_CASE``
+     - ``short``
+     - the case of the plain top-level testbench (see "Gate-level cases" below)
 
 File lists
 ----------
@@ -201,6 +204,46 @@ as a failure.
 A test that is known to fail is listed in ``doc/known_issues.rst`` under "Failing tests". It still runs,
 and it is reported as an expected failure that does not fail ``make test``. A listed test that passes is
 reported, so that its entry can be removed.
+
+Gate-level cases
+----------------
+
+The plain testbench of ``make gate-top-sv`` reads a case that ``dv/top/write_gate_case.py`` writes with
+the model: the register steps, the beats of both input streams, the expected LLR beats and the pause
+patterns. It drives the top through its ports alone, checks every LLR beat and every register read
+against the model, and passes only with the line ``gate top: PASS``. The error cases run without
+pauses, and each ends with a clean job that must leave bit-exact.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Case
+     - Jobs and checks
+   * - ``short``
+     - 3 PRBs of 7 layers of mixed modulations with LLL and adaptive expansion, with gaps and
+       backpressure
+   * - ``layers``
+     - jobs of 2, 5 and 8 layers, one PRB each, with gaps and backpressure
+   * - ``skip``
+     - two jobs queued, and both streams start the second one (1 PRB), so the first (10 PRBs) is skipped.
+       Its 1,440 REs must leave erased with the PRB erased flag, then the second job with its LLRs.
+       Both records and the counts of channel and RE framing events (1 each) and of erased PRBs (10)
+       are checked
+   * - ``abort``
+     - the output is held from the start, the job (1 PRB) is sent whole, and ``CONTROL.ABORT`` is
+       written once every beat is taken and the first RE waits on the output. That RE must keep its
+       LLRs and the other 143 leave erased with the aborted flag. The ABORTED record, the ``ABORT``
+       count and the log entry of tdm_ctl are checked, then a clean job runs
+   * - ``framing``
+     - a job of 3 PRBs whose second channel PRB has no ``tlast`` and whose third RE PRB has a beat
+       dropped, then a clean job. The second PRB must leave erased with the PRB erased flag and the
+       REs of the third erased. The record, the framing counts and the first log entry (tdm_ingest,
+       with the PRB and tag of the channel fault) are checked
+
+``top_gate_bench`` runs every case on the RTL build. It also checks that the testbench fails on a
+flipped expected LLR bit, an unparsed line, a missing file and a short cycle watchdog, and that each
+error case fails on a copy of the RTL with a fault planted in the path that it reaches.
 
 Mutant table
 ------------
