@@ -55,21 +55,56 @@ Missed targets and missing features
   The implementation document gives the per-unit figures. The later rule of the search loader
   that erases a repaired PRB of an erased channel entry without a recompute (two conditions) is
   not in that run, nor in the netlist tests below.
-* Layout: every part that holds a multiplier is laid out, by one lane or row, or at 2 of 8
-  lanes. The lanes are timed alone against the port budgets of the constraints, so the signals
+* Clock, units synthesized alone: the later changes of tdm_qr, tdm_llr, tdm_out and tdm_ingest
+  were measured by synthesis of each unit through its testbench top (``make synth SYNTH_RUNS=qr``,
+  ``SYNTH_RUNS=llr`` and ``SYNTH_RUNS='out ingest'``), against the same run at ``8c643d9``. The
+  whole design has not been synthesized since ``81f3333``. tdm_out now meets the clock by static
+  timing (325.8 ps at ``656eba0``, -26.7 ps before). tdm_qr misses by -82.2 ps at ``334c36e``
+  (-210.4 ps before), on 131 of the 2,000 reported endpoints. None of them is a product register.
+  They are carry-propagating adds of 35 to 40 bits between registers (the row adds of the
+  carry-save words, the scaling adds and the first levels of the adder trees) and the products
+  of ``tdm_rsqrt``, whose RTL did not change. tdm_llr misses by -201.5 ps at ``6497fc9`` (-102.0 ps
+  before), on 193 endpoints, and no error-row path is among its 2,000 worst endpoints. Its worst
+  paths lie in RTL that did not change (the ``T`` products of ``tdm_llr_map`` and the cross
+  product of the squares in ``tdm_llr_sum``) and move by 150 ps or more between runs of the same
+  code. tdm_ingest misses by -79.2 ps at ``656eba0`` (-128.8 ps before), only on paths from its
+  inputs ``queue_tag`` and ``ctl_abort`` through the channel framing or the channel buffer to the
+  enable of ``tdm_elastic`` (84 loads), and between registers on one path of -5.4 ps
+  (``u_chbuf.write_valid`` to the parity of the read data). The implementation document gives
+  the tables.
+* Layout: ``PNR_UNITS`` holds 30 instances. Every part that holds a multiplier is laid out, by
+  one lane or row, or at 2 of 8 lanes, and so are the adder trees of ``tdm_qr_column``
+  (``qr_column_tree``), the channel load of tdm_qr (``qr_load``), the slot control of
+  ``tdm_search_rotate``, ``tdm_llr_metric``, the sort network of ``tdm_llr_soft``, ``tdm_llr_bank``
+  and the sort, merges and result gathering of a search stage. Every one of them meets every
+  goal. The lanes are timed alone against the port budgets of the constraints, so the signals
   that drive several lanes (the QR projection, the LLL coefficients, the received vector of the
   front-end rotation) and the logic that follows the unregistered outputs of the LLL lanes
-  inside tdm_lll are not covered by a layout. The adder trees of ``tdm_qr_column``, the slot
-  control of ``tdm_search_rotate``, ``tdm_llr_metric``, the sort network of ``tdm_llr_soft`` and
-  ``tdm_llr_bank`` hold no multiplier and are not laid out. ``search_rotate_lane`` has 37,339
-  cells after synthesis and 43,033 after layout, where buffers and hold cells are added.
-* Layout at one commit: every instance of ``PNR_UNITS`` (22) was laid out from the RTL of
-  ``981ae34`` with ``make pnr-<unit> PNR_CORES=1``, four at a time, and read by
-  ``make pnr-report``, and every instance met every goal. The serial target ``make pnr`` itself
-  was not run. The channel buffer and the channel framing of tdm_ingest changed after that
-  commit, and ``ingest`` was laid out again from the RTL of ``6c4b74c`` (``make pnr-ingest``),
-  where it met every goal, and ``make pnr-gate-ingest`` passes on that netlist (both cases of
-  ``ingest_normal`` and the reset check).
+  inside tdm_lll and of ``qr_load`` inside tdm_qr are not covered by a layout. Three instances
+  are reduced to stay under 40,000 cells: ``search_rotate`` ties off the received vector and
+  leaves out bank 1 of the coefficient bank, ``llr_soft`` keeps 32 of its 64 bit slots, and
+  ``llr_metric`` ties off the 7,200 bits of the banks and ``y0``. Still without a layout are the
+  tops of tdm_qr, tdm_lll and tdm_llr, ``tdm_qr_list``, ``tdm_lll_core`` around its lanes,
+  ``tdm_lll_writer``, the y0 ring of tdm_llr, and in tdm_search the front end around the
+  rotation, the loader, the backlog, the y0 FIFO, the stage input buffers of ``tdm_search_pipe``
+  and the control of each stage. ``search_rotate_lane`` has 37,339 cells after synthesis and
+  43,033 after layout, where buffers and hold cells are added.
+* Layout at several commits: the 22 first instances were laid out from the RTL of ``981ae34``
+  with ``make pnr-<unit> PNR_CORES=1``, four at a time, and read by ``make pnr-report``. The
+  serial target ``make pnr`` itself was not run. Seven of them were laid out again after their
+  RTL changed, with ``make pnr-<unit> PNR_CORES=2``: ``qr_column_row``, ``qr_noise`` and
+  ``qr_scale`` from the RTL of ``334c36e``, ``llr_error`` and ``llr_sum`` from that of
+  ``6497fc9``, and ``out`` and ``ingest`` from that of ``656eba0``. ``qr_column_tree`` and
+  ``qr_load`` were laid out from the RTL of ``334c36e``, ``llr_metric`` at ``7eeb6b7``, and
+  ``search_rotate``, ``llr_soft``, ``llr_bank``, ``search_select`` and ``search_gather`` each at the
+  commit that added or changed its instance. The other 15 instances stay at ``981ae34``.
+  ``make pnr-gate-out`` and ``make pnr-gate-ingest`` pass on the netlists of ``656eba0`` (8 cases
+  of ``test_out``, both cases of ``ingest_normal``, and the reset check of each).
+* Layout of ``search_gather``: it meets hold only with a cap of 100 % on the buffers of hold
+  repair (``PNR_HOLD_BUFFERS_search_gather``), which adds 14,856 hold buffers, because its 4,233
+  inputs are timed with a minimum input delay of 33 ps against a clock latency of about 180 ps.
+  Inside ``tdm_search_stage`` these inputs come from registers on the same clock tree. A lower
+  cap (about 60 %) would probably also close, and was not run.
 * Gate level: the whole-design netlist of ``81f3333`` passes both cases of ``test_top_gate.py``
   through the plain testbench of ``make gate-top-sv``, and every LLR matches the model. It also
   passes ``make gate-top-reset``. Neither case erases or recomputes a PRB or skips a job, so the
@@ -129,7 +164,7 @@ Weaknesses found by review or probes
   show an entry of an ended job given as live. The front-end benches keep an ended job's channel
   entry live until its state entry is popped, which the real buffer never does, because the
   loader's rules for ended jobs act only in those unit tests.
-* A capped recompute at its bound of 997 engine cycles would add about 1,950 cycles in the
+* A capped recompute at its bound of 997 engine cycles would add about 1,920 cycles in the
   ``recompute_full`` bench with the state buffer full, close to the limit. No drawn channel
   comes near it (852 cycles at most in 3,000 draws).
 * ``top_parity_full_buffer_late`` relies on a measured delay of 753 cycles from the release of
@@ -151,3 +186,23 @@ Weaknesses found by review or probes
   leaves it out of the one-half rule.
 * py3gpp's demodulator covers QPSK and 16QAM only, so the LLR signs of 64QAM and 256QAM are
   checked against the bit-true model alone.
+* Behind a kept writer entry, an engine PRB whose reduction ends between the flush and the
+  recompute result is still written before the redo entry, and can delay it by up to one entry
+  (384 cycles). No test measures this case.
+* Two hits on consecutive entries whose recomputes are both long add 2,369 cycles
+  (``top_parity_two_entries_heavy``), because the second request waits for the first redo entry
+  to be committed and read again. A full fix needs a second recompute in flight: a read of the
+  second entry of the state buffer during a recompute, a redo entry written elsewhere than at the
+  head, the second PRB's channel entry while the first still holds the oldest one, and flush
+  rules in tdm_qr and tdm_lll for a recompute behind a recompute. Two recomputes at the bound of
+  997 engine cycles would add roughly 450 cycles more than that case (an estimate, not run).
+* ``qr_load`` has two unregistered outputs, ``chan_rd.addr`` (a decrement and select of
+  ``issue_index``) and ``idle`` (a compare of ``outstanding``). The logic that follows them inside
+  tdm_qr is not covered by a layout, and its delay against the output budget of 333 ps has not
+  been measured.
+* The saturation of the LLR error rows is checked by the tests only at its presence. Removing
+  the upper saturation fails ``llr``, and moving its bound or its value by 1 is not caught,
+  because no test reaches those boundaries.
+* The hold closure of ``search_gather`` holds for the instance laid out alone with the
+  constraints' input delays. Its hold buffers (14,856 against 23,256 cells of synthesis) say
+  nothing about the paths inside ``tdm_search_stage``, which are not laid out.
