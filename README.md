@@ -51,17 +51,17 @@ known-issues list gives every miss with its reason.
 | the two ill-conditioned 8x8 64QAM draws that missed before | bit-exact, and every hard decision equal to the floating-point detector | equal | `make test` (`top_accuracy_draws`) | `b8a0f00` |
 | recovery after an abort | at most 1,226 cycles | 2,000 | `make test` | `b8a0f00` |
 | recovery after a bad descriptor | 26 cycles | 2,000 | `make test` | `b8a0f00` |
-| recovery after a framing error or a buffer parity hit | at most 1,714 cycles added (state-buffer hit with the state buffer full and a 63-swap PRB in tdm_lll) | 2,000 | `make test` | `b8a0f00` |
+| recovery after a framing error or a buffer parity hit | at most 1,687 cycles added (state-buffer hit with the state buffer full and a 63-swap PRB in tdm_lll, `top_parity_full_buffer_slow`) | 2,000 | `make test` | `f96ac01` |
 | recovery after an unreadable or renamed state header | idle 1,029 to 1,032 cycles after the parity event, with fewer cycles than a clean job, and 1,671 for a repaired header of an erased PRB | 2,000 | `make test` (`top_header_*`) | `b8a0f00` |
 | recovery after a repaired state header, recomputed | idle 1,866 cycles after the parity event, 521 to 609 cycles added | 2,000 | `make test` (`top_header_mixed`, `top_header_copy_job`, `top_header_traffic_behind`) | `b8a0f00` |
 | recovery after the channel stream skips a queued job of 8 to 24 PRBs | fewer cycles than the same jobs sent whole (2,484 to 6,978 fewer), and 713 cycles from an abort during the skip to idle | 2,000 | `make test` (`top_framing_ch_skipped_job*`, `top_framing_skipped_job_both`) | `b8a0f00` |
-| recovery after parity hits on two consecutive state entries, counted together | 2,060 cycles added, missed | 2,000 | `make test` (`top_parity_two_entries`) | `b8a0f00` |
+| recovery after parity hits on two consecutive state entries, counted together | 1,853 cycles added, and 2,369 with two long recomputes, missed | 2,000 | `make test` (`top_parity_two_entries`, `top_parity_two_entries_heavy`) | `f96ac01` |
 | line and branch coverage of the RTL | 98.6 % and 98.6 %, every cover point hit, every test but the listed ones passing under Verilator | 90 % | `make coverage` | `b8a0f00` |
 | mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved equivalent, none waived) | 30, at most 2 waived | `make mutants` | `b8a0f00` |
-| formal proofs | 15 of 15 pass: 11 unbounded proofs, 2 bounded proofs and 2 cover runs | every proof passes | `make formal` | `b8a0f00` |
+| formal proofs | 15 of 15 pass: 11 unbounded proofs, 2 bounded proofs and 2 cover runs. The two order proofs of the search stage run by induction since `597b81c`, and the whole set has not been run since | every proof passes | `make formal` | `b8a0f00` |
 | clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -326.4 ps by static timing, met with 1.3 ps to spare by the layout estimate of synthesis | 1.667 ns | `make synth` | `81f3333` |
-| layout of the 22 unit, sub-unit, lane and row instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 44.4 ps, worst hold slack 9.3 ps, every routed netlist proved equal to its RTL, all 22 at one commit | no negative slack, 0, 0, proved | `make pnr-<unit>` for each instance, then `make pnr-report` | `981ae34` (layout script of `9de89fd`) |
-| synthesized unit netlists of `tdm_out`, `tdm_ctl`, `tdm_ingest`, `tdm_state_buf`: unit test, and reset from unknown values | pass: 8, 11, 2 and 5 cases, every control output known after reset | pass | `make pnr-gate` | `981ae34` |
+| layout of the 30 unit, sub-unit, lane, row and part instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, no negative slack, every routed netlist proved equal to its RTL. 15 instances at `981ae34` (layout script of `9de89fd`). `qr_column_row`, `qr_column_tree`, `qr_load`, `qr_noise` and `qr_scale` from the RTL of `334c36e`, `llr_error` and `llr_sum` from that of `6497fc9`, `llr_metric` at `7eeb6b7`, `out` and `ingest` from the RTL of `656eba0`, `search_rotate` at `3eaca7a`, `llr_soft` at `79e3546`, `llr_bank` at `c6c9b87`, `search_select` at `16589d1` and `search_gather` at `46993a5` | no negative slack, 0, 0, proved | `make pnr-<unit>` for each instance, then `make pnr-report` | as listed |
+| synthesized unit netlists of `tdm_out`, `tdm_ctl`, `tdm_ingest`, `tdm_state_buf`: unit test, and reset from unknown values | pass: 8, 11, 2 and 5 cases, every control output known after reset. The netlists of `tdm_out` and `tdm_ingest` at `656eba0` pass the same checks (`make pnr-gate-out`, `make pnr-gate-ingest`) | pass | `make pnr-gate` | `981ae34` |
 | synthesized unit netlists of `tdm_qr`, `tdm_lll`, `tdm_llr` and the search pipeline: a subset of each unit test | pass | pass | `make gate-units` | `e5ede73` (RTL of `0ef57ba`) |
 | whole-design netlist: reset from unknown values | every control output known, `ID` and `STATUS` read correctly | pass | `make gate-top-reset` | `81f3333` |
 | whole-design netlist: short top-level test against the model, plain testbench | pass: 4,562 cycles, all 1,296 LLR beats, the completion record and the idle status equal to the model, 130 s (38 s build) at 49.6 cycles a second, 6.0 GB. The case of 2, 5 and 8 layers passes too (6,706 cycles, 864 beats) | pass within 2 hours | `make gate-top-sv` (default and `GATE_TOP_CASE=layers`) | `81f3333` |
@@ -70,24 +70,29 @@ known-issues list gives every miss with its reason.
 The design is laid out unit by unit, because at 3 million cells it is far past the 40,000 cells
 up to which a block is laid out whole. The four small units are laid out whole. Every part of a
 large unit that holds a multiplier is laid out by one of its identical lanes or rows at its full
-operand widths, or at a reduced lane count, from the same configuration and constraints. The
-layout section of the implementation document gives the figures of every instance at one commit and
+operand widths, or at a reduced lane count, from the same configuration and constraints. Several
+parts without a multiplier are laid out with stand-ins in place of their lanes. The tops of the
+large units, the list of tdm_qr, the LLL engine around its lanes and its writer, the y0 ring of
+tdm_llr, and the front end, loader, backlog, buffers and stage control of tdm_search have no layout
+yet. The layout document gives the figures of every instance, the commit it was laid out from and
 the logic that follows each unregistered output.
 
 | unit | instances laid out | why |
 |---|---|---|
 | `tdm_ctl`, `tdm_ingest`, `tdm_out`, `tdm_state_buf` | the whole unit, through its testbench top | each is under 40,000 cells |
-| `tdm_qr` | `tdm_qr_scale`, `tdm_qr_noise`, `tdm_rsqrt`, one row of the column pipeline (`tdm_qr_column_row`) | the column pipeline (138,464 cells) is 16 identical rows and adder trees |
+| `tdm_qr` | `tdm_qr_scale`, `tdm_qr_noise`, `tdm_qr_load`, `tdm_rsqrt`, one row of the column pipeline (`tdm_qr_column_row`) and its adder trees (`tdm_qr_column_tree`) | the column pipeline (138,464 cells) is 16 identical rows and adder trees |
 | `tdm_lll` | `tdm_lll_lovasz`, `tdm_rsqrt`, one lane of the size reduction (`tdm_lll_sr_lane`) and of the rotation (`tdm_lll_rot_lane`), and `tdm_lll_sr` and `tdm_lll_rot` at 2 of their 8 lanes | the size reduction and the rotation are 8 lanes each, with shared products |
-| `tdm_search` | `tdm_search_expand`, `tdm_search_centre`, `tdm_search_count` (the multipliers of one stage, at level 0) and one lane of the front-end rotation (`tdm_search_rotate_lane`) | 16 stages, and a rotation of 4 identical lanes (149,284 cells) |
-| `tdm_llr` | `tdm_llr_map`, `tdm_llr_error`, `tdm_llr_sum`, `tdm_llr_energy` (the rows and sums of an LLR lane) and `tdm_llr_gain` (a gain lane of the soft output) | two LLR lanes of about 170,000 cells each, and the soft output |
+| `tdm_search` | `tdm_search_expand`, `tdm_search_centre`, `tdm_search_count` (the multipliers of one stage, at level 0), the sort and merges (`tdm_search_select`) and result gathering (`tdm_search_gather`) of one stage, one lane of the front-end rotation (`tdm_search_rotate_lane`), and the rotation with stand-ins for its lanes and one coefficient bank | 16 stages, and a rotation of 4 identical lanes (149,284 cells) |
+| `tdm_llr` | `tdm_llr_map`, `tdm_llr_error`, `tdm_llr_sum`, `tdm_llr_energy` (the rows and sums of an LLR lane), `tdm_llr_gain` (a gain lane of the soft output), `tdm_llr_metric` and `tdm_llr_soft` with stand-ins for their rows and lanes (the soft output at 32 of its 64 bit slots), and `tdm_llr_bank` | two LLR lanes of about 170,000 cells each, and the soft output |
 
 Release 1.0 is not marked. Every feature is built and tested at the top level, no data
 corruption or hang is known, and the whole-design netlist passes a top-level test against the
 model. The release is held back by the clock, because static timing of the whole design before
-layout still fails paths in six units (the laid-out instances meet it), and by the recovery from
-parity hits on two consecutive state entries, which adds 2,060 cycles against 2,000. Misses and
-open items are listed in [doc/known_issues.rst](doc/known_issues.rst).
+layout still fails paths in six units at `81f3333` (the laid-out instances meet it), and tdm_qr,
+tdm_llr and tdm_ingest still fail it when synthesized alone at the later RTL. It is also held back
+by the recovery from parity hits on two consecutive state entries, which adds 2,369 cycles against
+2,000 when both PRBs need long recomputes (1,853 in `top_parity_two_entries`). Misses and open
+items are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Building and testing
 
