@@ -174,6 +174,15 @@ there with a few lines. Every instance below runs at the default parameters of i
      - ``tdm_llr_gain``
      - ``tdm_llr``
      - one gain lane of the soft output (``tdm_llr_soft``)
+   * - ``qr_column_tree``
+     - ``tdm_qr_column_tree``
+     - ``tdm_qr``
+     - the adder trees of the column pipeline, which sum the dot products of the 16 rows and the squares
+       of the updated column
+   * - ``qr_load``
+     - ``tdm_qr_load``
+     - ``tdm_qr``
+     - the channel load of the unit with the layer scale products
    * - ``search_rotate``
      - ``tdm_search_rotate_layout``
      - ``tdm_search``
@@ -210,8 +219,8 @@ counts come from the package (``MAX_LAYERS``, ``NUM_ANT``), and every one of the
 lanes or rows. Each lane is a module of its own at the full operand widths of its
 sub-unit, and it is laid out in place of the sub-unit. The two LLL sub-units also hold multipliers outside
 their lanes, so they take a lane count (``LANES``, ``MAX_LAYERS`` by default), and each is laid out at a
-reduced count through a layout top in ``syn/pnr/``. The adder trees of ``tdm_qr_column`` hold no
-multiplier and are not laid out.
+reduced count through a layout top in ``syn/pnr/``. The adder trees of ``tdm_qr_column`` are a module of
+their own (``tdm_qr_column_tree``) and are laid out as ``qr_column_tree``.
 
 .. list-table::
    :header-rows: 1
@@ -224,7 +233,7 @@ multiplier and are not laid out.
    * - ``tdm_qr_column``
      - 133,628
      - the projection and update multipliers of ``tdm_qr`` (128) and their adder trees
-     - ``qr_column_row``
+     - ``qr_column_row``, ``qr_column_tree``
    * - ``tdm_lll_sr``
      - 69,112
      - the size-reduction products of ``tdm_lll``
@@ -907,12 +916,213 @@ channel buffer registered it only when a read returned and never cleared it in r
 ``m_axis_llr_tlast`` was added, the same check found that output of ``tdm_out`` unknown. Both registers are
 now reset.
 
+Layouts after the RTL changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The products of ``tdm_qr`` are now formed as carry-save words, the error rows and the metric sums of
+``tdm_llr`` were split into lower and upper parts, and the fan-out of ``tdm_out`` and ``tdm_ingest`` was
+reduced. The instances that hold the changed RTL were laid out again, one at a time, by
+``make pnr-<unit> PNR_CORES=2`` on a shared machine, and read by ``make pnr-report``. Every one of them
+met every goal at its first attempt. The other 15 of the first 22 instances stay at ``981ae34``.
+
+The five QR instances, two of them new, were laid out from the RTL of commit ``334c36e``, which the
+commits that added ``qr_column_tree`` and ``qr_load`` (``cdc48b3``, ``332849d``) hold unchanged:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Area (um2)
+     - Util. (%)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Time (s)
+   * - ``qr_column_row``
+     - 11,953
+     - 1,512.2
+     - 42.7
+     - 150.6
+     - 33.6
+     - 844.5
+     - 20.2
+     - 0
+     - 0
+     - proved
+     - 283
+   * - ``qr_column_tree``
+     - 12,808
+     - 1,604.3
+     - 54.9
+     - 22.2
+     - 33.6
+     - 703.6
+     - 11.8
+     - 0
+     - 0
+     - proved
+     - 268
+   * - ``qr_load``
+     - 4,179
+     - 542.2
+     - 43.7
+     - 503.2
+     - 27.1
+     - 1,069.5
+     - 20.9
+     - 0
+     - 0
+     - proved
+     - 443
+   * - ``qr_noise``
+     - 4,419
+     - 571.8
+     - 42.8
+     - 192.7
+     - 33.3
+     - 948.8
+     - 25.1
+     - 0
+     - 0
+     - proved
+     - 152
+   * - ``qr_scale``
+     - 44,657
+     - 5,718.1
+     - 44.0
+     - 79.2
+     - 46.0
+     - 747.0
+     - 18.9
+     - 0
+     - 0
+     - proved
+     - 472
+
+At ``981ae34`` ``qr_column_row`` had 9,364 cells and 107.5 ps of setup slack at WC, ``qr_noise`` 3,559
+cells and 138.8 ps, and ``qr_scale`` 39,762 cells and 100.6 ps. The carry-save products add cells to each,
+and ``qr_scale`` now has 44,657 cells after layout, past the 40,000 of a block laid out whole. Its cell
+count after synthesis was not recorded.
+
+``llr_error`` and ``llr_sum`` were laid out from the RTL of commit ``6497fc9`` with the layout script of
+``9de89fd``. ``tdm_llr_metric`` takes the tag of ``y0`` from an earlier stage since that RTL, so
+``llr_metric`` was laid out again at commit ``7eeb6b7``, which holds it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Area (um2)
+     - Util. (%)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Time (s)
+   * - ``llr_error``
+     - 16,436
+     - 2,113.1
+     - 45.8
+     - 419.2
+     - 43.6
+     - 1,047.3
+     - 20.0
+     - 0
+     - 0
+     - proved
+     - 565
+   * - ``llr_sum``
+     - 19,536
+     - 2,573.7
+     - 45.3
+     - 162.4
+     - 33.1
+     - 931.6
+     - 15.7
+     - 0
+     - 0
+     - proved
+     - 270
+   * - ``llr_metric`` at ``7eeb6b7``
+     - 13,295
+     - 1,810.9
+     - 43.4
+     - 456.4
+     - 63.3
+     - 1,006.7
+     - 27.9
+     - 0
+     - 0
+     - proved
+     - 112
+
+At ``981ae34`` ``llr_error`` had 135.3 ps and ``llr_sum`` 84.1 ps of setup slack at WC, and ``llr_metric``
+had 516.0 ps at ``17ac945``.
+
+``out`` and ``ingest`` were laid out from the RTL of commit ``656eba0``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Area (um2)
+     - Util. (%)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Time (s)
+   * - ``out``
+     - 10,263
+     - 1,361.0
+     - 50.0
+     - 534.7
+     - 41.1
+     - 888.2
+     - 15.8
+     - 0
+     - 0
+     - proved
+     - 266
+   * - ``ingest``
+     - 34,898
+     - 8,958.5
+     - 31.7
+     - 87.5
+     - 73.9
+     - 571.8
+     - 21.6
+     - 0
+     - 0
+     - proved
+     - 414
+
+The worst register path of ``out`` starts at the job counts (``tally``), with 570.4 ps to spare. The
+worst setup path of ``ingest`` at WC runs from the input ``ctl_abort`` to ``u_ch_in.out_data``, and its
+worst register path from ``u_ch_in.out_data`` back into the same buffer has 103.5 ps to spare.
+``make pnr-gate-out`` passes all 8 cases of ``test_out`` on the netlist of ``out`` (168 s), and
+``make pnr-gate-ingest`` both cases of ``ingest_normal`` on that of ``ingest`` (342 s). Both netlists show
+no unknown control output on the 16 cycles after reset.
+
 Ports of the lanes and rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The constraints give every output of a lane laid out on its own an output delay of 333 ps, which stands
-in for the logic that follows it inside its unit. Every output of ``qr_column_row``, ``search_rotate_lane``,
-the five LLR lanes and rows and ``llr_bank`` comes straight from a register. Of ``search_rotate``,
+in for the logic that follows it inside its unit. Every output of ``qr_column_row``, ``qr_column_tree``,
+``search_rotate_lane``, the five LLR lanes and rows and ``llr_bank`` comes straight from a register. Of ``search_rotate``,
 ``llr_metric`` and ``llr_soft``, only ``busy`` passes through logic, an OR of the valid registers, and the
 busy flag of the unit ORs it again. The LLL lanes and the two reduced LLL instances
 have outputs that pass through logic first, and the table below names the logic that follows each of them
@@ -946,6 +1156,11 @@ measured.
    * - ``lll_rot``
      - ``rcp_top``, ``rcp_bottom`` (the new reciprocals), and the lane outputs above
      - the input multiplexers of the reciprocal registers in ``tdm_lll_core``
+   * - ``qr_load``
+     - ``chan_rd.addr`` (a decrement and select of ``issue_index``), ``idle`` (a compare of
+       ``outstanding``)
+     - the read port of the channel buffer in ``tdm_ingest``, and the move from drain to idle in the state
+       machine of ``tdm_qr``
 
 The new T and T^-1 entries of ``lll_sr_lane`` are the low bits of registers, and ``new_w_re``, ``new_w_im``
 and ``n_val`` are registers.
@@ -960,7 +1175,8 @@ What is not met
 ~~~~~~~~~~~~~~~
 
 * The logic that follows the unregistered outputs of the LLL lanes and of ``lll_sr`` and ``lll_rot``
-  inside ``tdm_lll`` is not laid out, and its delay against the output budget of 333 ps is not measured.
+  inside ``tdm_lll``, and of ``qr_load`` inside ``tdm_qr``, is not laid out, and its delay against the
+  output budget of 333 ps is not measured.
 * Each lane is laid out alone. A signal that drives several lanes in its unit (the projection of the
   QR rows, the coefficients of the size reduction and the rotation, and the received vector and
   ``advance`` of the front-end rotation) is timed against the input budget of 333 ps, not with its real
@@ -968,8 +1184,8 @@ What is not met
   ``search_rotate`` and ``llr_metric`` show their slot control driving every lane, but through stand-ins,
   which load ``advance`` and the data far less than the lanes do. The received vector of the front-end
   rotation is tied off there, so its fan-out to the 4 lanes is still not timed.
-* The adder trees of ``tdm_qr_column`` hold no multiplier and are not laid out. Nor are the other parts of
-  the large units without a multiplier: the top and the list logic of ``tdm_qr``,
+* Several parts of the large units without a multiplier are not laid out: the top and the list logic of
+  ``tdm_qr``,
   ``tdm_lll_core`` around its lanes and ``tdm_lll_writer``, the top of ``tdm_llr``, and in ``tdm_search`` the
   front end around the rotation, the loader, the backlog, the y0 FIFO, the stage input buffers of
   ``tdm_search_pipe`` and the banks, token start and slot table of each ``tdm_search_stage``.
@@ -992,5 +1208,5 @@ its input budget. The copies are now kept apart (commit ``52eb562``). The estima
 90 ps, and the worst path of its report is -3.1 ps, inside the dot products of a row, with +1.7 ps on the
 projection path. These are estimates of synthesis, not layouts, and the sub-unit is too large to lay out.
 
-Every laid-out instance meets every goal. The layout settings of an instance were changed for the pin
-placement of ``llr_bank`` and for the hold repair of ``search_gather``.
+Every one of the 30 laid-out instances meets every goal at its latest layout. The layout settings of an
+instance were changed for the pin placement of ``llr_bank`` and for the hold repair of ``search_gather``.
