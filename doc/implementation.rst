@@ -487,6 +487,242 @@ lie in the front-end rotation of ``tdm_search``, from ``u_fe.u_rotate`` lane 0 `
 ``rp_low`` (11.9 ps and 12.6 ps). Every path of the other units has at least 12.5 ps to spare by the
 estimate, but their own worst figure is not reported.
 
+Units synthesized alone after 81f3333
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The changes of tdm_qr, tdm_llr, tdm_out and tdm_ingest that followed were measured by synthesis of each
+unit alone, through its testbench top, with the same script and constraints. ``SYNTH_RUNS`` selects the
+runs, so that ``make synth SYNTH_RUNS=qr`` synthesizes ``tdm_qr_tb_top`` alone and prints the summary of
+``syn/report.py``. Each unit was also synthesized in the same way at commit ``8c643d9`` as the reference.
+The whole design has not been synthesized since ``81f3333``, and a unit synthesized alone sees its ports
+with the budgets of the constraints, not with the units around it, so these figures do not replace the
+table above.
+
+The products of tdm_qr are now formed as a sum and a carry word (preprocessing document). Its figures
+come from ``nice make synth SYNTH_RUNS=qr SYNTH_THREADS=2``, and the failing endpoints are counted among
+the 2,000 of the timing report:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 11 12 27 12 14
+
+   * - Commit
+     - Cells
+     - Registers
+     - Area (um2)
+     - Worst setup slack (ps)
+     - By the layout estimate (ps)
+     - Failing endpoints
+   * - ``8c643d9``
+     - 246,309
+     - 36,925
+     - 36,149.7
+     - -210.4 (30 levels, ``unit_update`` to ``update_part``)
+     - 7.4
+     - 1,154
+   * - ``334c36e``
+     - 285,757
+     - 34,370
+     - 39,630.7
+     - -82.2 (31 levels, in ``tdm_rsqrt``)
+     - 17.3
+     - 131
+
+At ``8c643d9`` the failing groups were ``unit_update`` to ``update_part`` (-210.4 ps, 411 endpoints), the
+``column`` and ``unit_dot`` operands to ``dot_part`` (-164.6 ps and -121.5 ps), the projection to
+``update_part`` (-105.6 ps), the load's ``hold_factor`` to ``scale_part`` (-95.6 ps), ``new_value`` to
+``square_part`` (-92.1 ps) and the noise products (-80.1 ps). At ``334c36e`` no product register of
+``rtl/qr`` fails. What fails are the row adds of the carry-save words (``square``, ``dot_re``,
+``dot_im``, 53 endpoints from -65.2 ps to -54.9 ps), the scaling adds (``unit_product``,
+``diag_product``, 50 endpoints, -60.2 ps and -35.2 ps), the first levels of the adder trees (8 endpoints,
+-36.2 ps and -31.9 ps) and the products of ``tdm_rsqrt``, whose RTL did not change (20 endpoints,
+-82.2 ps). No endpoint in the load, the list or the noise block fails. Two earlier runs of the same work
+gave -63.5 ps (``a041f85``) and -98.1 ps (``dd9968f``). The worst figure moves between runs because
+synthesis relaxes whichever wide add its estimate allows. The unit grew by 39,448 cells and 3,481.0 um2
+(9.6 %) and lost 2,555 registers.
+
+The error rows and the metric sums of tdm_llr are now split into lower and upper parts (search document).
+Its figures come from ``nice make synth SYNTH_RUNS=llr SYNTH_THREADS=2``, with a peak of about 1.5 GB:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Figure
+     - ``8c643d9``
+     - ``6e68804``
+     - ``6497fc9``
+   * - Cells / registers
+     - 501,476 / 91,385
+     - 505,025 / 93,960
+     - 513,800 / 94,986
+   * - Area (um2)
+     - 72,435.1
+     - 73,181.8
+     - 73,990.5
+   * - Worst setup slack (ps)
+     - -102.0 (``u_sum`` ``e_14`` to ``cross_15``, 25 levels)
+     - -156.6 (the same path)
+     - -201.5 (``u_map`` ``t_re_1`` to ``tv_2``, 25 levels)
+   * - By the layout estimate (ps)
+     - 9.9
+     - -19.7 (``regt_15`` to ``regt_16``)
+     - 22.6
+   * - Failing endpoints, total negative slack
+     - 204, -4,505.9 ps
+     - 307, not read
+     - 193, -9,584.7 ps
+   * - Worst error-row endpoint (ps)
+     - -79.3 (``ucr_7`` to ``rp_8``), -12.4 buffered
+     - none in the worst 2,000 (119.9 or more)
+     - none in the worst 2,000 (153.8 or more)
+
+The worst paths of tdm_llr at ``6497fc9`` lie in RTL that did not change, and the same paths moved by
+150 ps or more between runs. The failing groups are below. The buffered column takes each cell that drives
+12 or more loads as 60 ps over the 400 worst paths. It was computed by a script that is not in the
+repository, so no make target reproduces it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 32 16 16
+
+   * - Unit part
+     - Path
+     - Slack (ps)
+     - Buffered (ps)
+   * - ``tdm_llr_map``
+     - ``t_re_1`` to ``tv_2``
+     - -201.3
+     - -36.1
+   * - ``tdm_llr_map``
+     - ``v_1`` to ``tv_2``
+     - -176.9
+     - 43.7
+   * - ``tdm_llr_map``
+     - ``t_im_1`` to ``tv_2``
+     - -162.7
+     - -55.2
+   * - ``tdm_llr_energy``
+     - ``energy_9`` to ``regt_low_10``
+     - -151.1
+     - 68.1
+   * - ``tdm_llr_sum``
+     - ``e_14`` to ``cross_15``
+     - -146.7
+     - -74.2
+   * - ``tdm_llr_sum``
+     - ``mid_20`` to ``mid_21``
+     - -19.4
+     - -19.4
+   * - ``tdm_llr_gain``
+     - ``mant_2`` to ``part_3``
+     - -14.9
+     - 21.5
+   * - ``tdm_llr_soft``
+     - ``sort_key``
+     - -13.1
+     - 171.5
+
+At ``8c643d9`` the group of ``t_re_1`` gave -28.4 ps (134.2 ps buffered) and that of ``e_14`` -105.6 ps
+(33.0 ps buffered). The four groups that still miss with their nets buffered are each a single product of
+at most 16x16 bits or a plain add of two inputs.
+
+tdm_out now clears its job counts when a job's first RE is loaded, and tdm_ingest matches later jobs by a
+mask of the entries behind the head. Both were run by ``make synth SYNTH_RUNS='out ingest'
+SYNTH_THREADS=2 JOBS=1``, which gave the same figures when repeated:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 11 9 10 11 12 25 12
+
+   * - Unit
+     - Commit
+     - Cells
+     - Area (um2)
+     - Worst setup slack (ps)
+     - By the layout estimate (ps)
+     - Worst path
+     - Buffered (ps)
+   * - ``tdm_out``
+     - ``8c643d9``
+     - 6,837
+     - 1,094.1
+     - -26.7
+     - 5.5
+     - ``cur_beat`` to ``out_record`` (clip count)
+     - 100.9
+   * - ``tdm_out``
+     - ``656eba0``
+     - 7,111
+     - 1,095.2
+     - 325.8
+     - 291.0
+     - input ``llr_data`` to ``u_input.out_data``
+     - 325.8
+   * - ``tdm_ingest``
+     - ``8c643d9``
+     - 29,640
+     - 8,410.0
+     - -128.8
+     - 0.2
+     - ``u_jobs.read_ptr`` to ``u_re_in.spare_data``
+     - 672.1
+   * - ``tdm_ingest``
+     - ``bce894b``
+     - 29,409
+     - 8,409.7
+     - -94.2
+     - -37.7
+     - input ``ctl_abort`` to ``u_re_in.spare_data``
+     - 273.1
+   * - ``tdm_ingest``
+     - ``656eba0``
+     - 29,579
+     - 8,414.4
+     - -79.2
+     - 1.8
+     - input ``queue_tag`` to ``u_ch_in.out_data`` (24 levels)
+     - 16.7
+
+tdm_out meets the clock, and its worst path between registers (``cur_seq`` to ``out_record``) has
+383.7 ps to spare. tdm_ingest misses on the paths below. Each starts at an input with the input delay of
+333 ps, runs through the channel framing or the channel buffer and ends at the enable of ``tdm_elastic``
+(84 loads). In the whole design ``queue_tag`` comes from the ``queue_job`` registers of ``tdm_ctl_queue``.
+Between registers only one endpoint fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 12 18
+
+   * - From
+     - To
+     - Slack (ps)
+     - Endpoints
+   * - input ``queue_tag``
+     - ``u_ch_in.out_data``
+     - -79.2
+     - 84
+   * - input ``queue_tag``
+     - ``u_ch_in.spare_data``
+     - -44.7
+     - 84
+   * - input ``ctl_abort``
+     - ``u_re_in.spare_data``
+     - -12.8
+     - not counted
+   * - input ``ctl_abort``
+     - ``u_chbuf.u_record.out_data``
+     - -12.7
+     - not counted
+   * - input ``queue_tag``
+     - ``u_ch_frame.job_active``
+     - -9.4
+     - not counted
+   * - ``u_chbuf.write_valid``
+     - the parity of the read data of ``u_chbuf``
+     - -5.4
+     - 1
+
 Reading the figures
 ~~~~~~~~~~~~~~~~~~~
 
