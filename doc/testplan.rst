@@ -366,10 +366,15 @@ Top-level tests
      - RL-2
    * - ``top_parity_two_entries``
      - the throughput point on 10 PRBs with the state buffer full, and hits on the front-end
-       words of two consecutive entries, measured together. Fails at 2,060 cycles, and is
-       listed in the known issues
+       words of two consecutive entries, measured together, 1,853 cycles at ``f96ac01``. The
+       test logs the timeline of both recomputes
      - two recomputes one after the other
      - R-11
+   * - ``top_parity_two_entries_heavy``
+     - the same with PRB 4 given the channel and symbols of PRB 5, so that both recomputes
+       take 774 engine cycles. Fails at 2,369 cycles, and is listed in the known issues
+     - two long recomputes one after the other
+     - R-11, T-8
    * - throughput run
      - the full 273-PRB 8x8 64QAM job at 23 dB with the operating C, no pauses
      - cycles per vector, preprocessing cycles per PRB, no tightened RE
@@ -518,6 +523,33 @@ where they changed, and the new tests the rest.
      - 2,060, missed
      - added to the idle time, both hits together
 
+The same tests at commit ``f96ac01``, after the shorter recovery from hits on two consecutive
+entries, gave the figures below where they changed. The other figures of the table above,
+those of ``top_parity_state``, ``top_replay_delay``, ``top_abort_recompute``, the abort, the
+header tests and the framing tests, did not change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - cycles (limit 2,000)
+     - measured as
+   * - state buffer parity hit on a PRB that needs 67 swaps
+     - 1,266
+     - added to the idle time
+   * - state buffer parity hit that a capped recompute turns into an erased PRB
+     - 621
+     - added to the idle time, the larger of the two runs
+   * - state buffer parity hit with the buffer full (``top_parity_full_buffer*``)
+     - 1,624, 1,624 and 1,687
+     - added to the idle time
+   * - two state buffer parity hits on consecutive entries (``top_parity_two_entries``)
+     - 1,853
+     - added to the idle time, both hits together
+   * - the same with two recomputes of 774 engine cycles (``top_parity_two_entries_heavy``)
+     - 2,369, missed
+     - added to the idle time, both hits together
+
 The header tests at commit ``23dd77f``, after the names of the state headers were checked
 against the oldest live channel entry, gave the figures below.
 
@@ -632,6 +664,14 @@ from an independent implementation.
        jobs, a recompute that interrupts a PRB, a commit report for the second list entry,
        and channels that saturate the column update and the shift vector in each direction,
        each confirmed in the model
+   * - ``qr_product_dot``, ``qr_product_update``, ``qr_product_gain``
+     - the carry-save product ``tdm_qr_product`` at 18x18 bits into 36, 20x18 into 39 and 17x9
+       into 23, on every pair of 7 edge values and 2,000 random pairs. The sum of the two
+       output words must equal the integer product modulo ``2^SUM_W``
+   * - ``qr_compress``
+     - the compressor ``tdm_qr_compress`` at 39 bits on 2,003 sets of four words (all ones,
+       all zeros and random), each with the 4 values of ``carry_in``. The sum of the two
+       output words must equal that of the inputs and both carry-in bits modulo ``2^39``
    * - ``lll_unit``
      - ``tdm_lll`` against the model on 8x8 64QAM with its cycle figures, every layer count
        at delta 0.50 and 0.99, swap caps, ``T`` overflow in a size reduction and in a
@@ -654,7 +694,7 @@ from an independent implementation.
        two in a row, with the job ended during the redo, after a real parity flip, and hits
        at several points of the reduction of a heavy PRB behind the hit one. That PRB is
        either kept or replayed with the recompute cap, and the delay that the hit adds to it
-       must stay within 2,000 cycles (at most 1,429 in ``make test``)
+       must stay within 2,000 cycles (at most 1,435 at commit ``f96ac01``)
    * - ``recompute_heavy``
      - the same hit while the entry of the heavy PRB is being written. The entry must be
        kept, with no delay added
@@ -664,7 +704,7 @@ from an independent implementation.
        or done, with tdm_qr busy, and with the slowest capped recompute found in 3,000 drawn
        channels (852 engine cycles). The delay that the hit adds to the first cycle in which
        tdm_qr, tdm_lll and the state buffer are idle must stay within 2,000 cycles (at most
-       1,801)
+       1,777 at commit ``f96ac01``)
    * - ``recompute_kept``
      - flushes while tdm_lll keeps PRBs: a second flush while the entry being written and
        the engine PRB are both kept, a recompute result whose job has ended, and a flush
