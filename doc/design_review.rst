@@ -512,9 +512,11 @@ R-1 to R-12 are its findings. Figures name the test that measured them.
      - two repairable parity hits on consecutive entries were estimated at 1,900 to 2,400
        cycles added together, and no rule said how such hits are measured
      - medium
-     - measured together, 2,060 cycles with the three-pass redo write. Listed in the known
-       issues as a failing test
-     - ``top_parity_two_entries`` (fails)
+     - measured together. A reduced engine PRB behind a kept entry is dropped and replayed,
+       so the first redo entry is no longer written after a whole extra entry, and the last
+       pass of a redo entry leaves out the unused words: 1,853 cycles (2,060 before). With two
+       long recomputes 2,369, missed, listed in the known issues (T-8)
+     - ``top_parity_two_entries``, ``top_parity_two_entries_heavy`` (fails)
    * - R-12
      - the documents gave two bits for the injection of the state buffer
      - low
@@ -629,3 +631,122 @@ top-level tests, and rows H-5 to H-10 are its findings.
        that cannot be relied on
      - ``search_fe_header_mixed``, ``top_header_mixed``
 
+Review of the timing and layout changes
+---------------------------------------
+
+The whole-design synthesis at ``81f3333`` missed the clock in six units. The failing paths of tdm_qr,
+tdm_llr, tdm_out and tdm_ingest were traced to their cause and changed, each unit was synthesized
+alone before and after the change, and the parts without a layout were laid out. Rows T-1 to T-10 give
+each finding, its fix and what was run. The whole design has not been synthesized again since.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - finding
+     - severity
+     - fix
+     - covered by
+   * - T-1
+     - the order proofs of the search stage ran on ABC's PDR engine, whose time on
+       ``search_stage_order_pairs`` varied from 99 s to over 15 minutes between runs of the same
+       model on a loaded machine, so ``make formal`` could fail on its time limit alone
+     - medium
+     - the stage proofs assert the invariants of the context queue and the mark, and both order
+       proofs run by induction at depth 8 (``597b81c``, formal document). ``make formal`` has
+       not been run in full since
+     - ``make formal`` (``search_stage_order``, ``search_stage_order_pairs``, 18 s and 25 s)
+   * - T-2
+     - synthesis built every product of tdm_qr as an array multiplier whose adds form a chain
+       of majority cells. The split products of the rows had 30 to 35 levels, and tdm_qr alone
+       missed by -210.4 ps at ``8c643d9``
+     - high
+     - every product of ``rtl/qr`` is formed as a sum and a carry word by a tree of full adders
+       with no carry propagation, and the next stage adds them (``334c36e``). No stage was
+       added, and every QR value stays bit-exact. tdm_qr alone still misses by -82.2 ps, on
+       wide carry-propagating adds and in ``tdm_rsqrt`` (known issues). Whole-design synthesis
+       was not run
+     - ``qr``, ``qr_product_*``, ``qr_compress``, ``make synth SYNTH_RUNS=qr``, ``make throughput``
+       (5.785 cycles per vector, 664.8 cycles per PRB)
+   * - T-3
+     - the list head of tdm_qr reached the factor of its loader (-221.3 ps at ``81f3333``),
+       through the start and clear of a load and the job table
+     - medium
+     - the lookahead of the layer scales reads only the registered modulations, and the end of
+       the job of every list entry is looked up before the head selects one. No endpoint of the
+       load or the list fails in tdm_qr alone at ``334c36e``
+     - ``qr``, ``recompute*``, ``top_parity_*``, ``make synth SYNTH_RUNS=qr``
+   * - T-4
+     - the error rows of tdm_llr missed by -79.3 ps in the unit alone (``ucr_7`` to ``rp_8``).
+       Synthesis had merged the copies of a clipped component into one register that drove
+       the products of up to eight rows, and each product and sum ended in one carry chain
+       over the whole word (28 levels)
+     - high
+     - each row keeps its own copy of the clipped components, and each ``R`` entry, product and
+       sum is split into a lower and an upper part, with the carries joined before the
+       saturation (``6e68804``). The regularization sums are split in the same way
+       (``458d396``). Latency is unchanged. No error-row path is among the 2,000 worst
+       endpoints of tdm_llr alone. tdm_llr alone still misses by -201.5 ps in RTL that did
+       not change (known issues). Whole-design synthesis, ``make gate-units`` and the formal
+       and coverage runs were not run
+     - ``llr``, ``top_fixed_*``, ``top_full_scale*``, ``top_py3gpp``, ``top_mixed``,
+       ``top_back_to_back``, ``make synth SYNTH_RUNS=llr``, ``make pnr-llr_error``,
+       ``make pnr-llr_sum``
+   * - T-5
+     - the byte layout offsets of tdm_llr were selected from ``issue_layers`` in the cycle
+       that used them (-40.4 ps in the unit alone)
+     - low
+     - the offsets are registered per layer, permuted in the next phase and written to the ring
+       in the one after (``6497fc9``)
+     - ``llr``, ``top_mixed``, ``make synth SYNTH_RUNS=llr``
+   * - T-6
+     - the job counts of tdm_out were added behind the job-start and first-beat selects, from
+       ``cur_first_of_job`` with 59 loads. tdm_out missed by -84.8 ps in the whole design at
+       ``81f3333`` and by -26.7 ps alone at ``8c643d9``
+     - medium
+     - the counts are cleared when a job's first RE is loaded and take each RE after its last
+       beat, and the record adds the current RE from the register (``c48fcab``). tdm_out alone
+       meets the clock with 325.8 ps, and ``out`` meets every layout goal at ``656eba0``
+     - ``out``, ``make formal PROOFS=out,out_reach``, ``make synth SYNTH_RUNS='out ingest'``,
+       ``make pnr-out``, ``make pnr-gate-out``
+   * - T-7
+     - tdm_ingest matched later jobs by reads at offsets from ``read_ptr``, which drove 69 to 79
+       loads (-128.8 ps alone at ``8c643d9``)
+     - medium
+     - a registered mask of the entries behind the head replaces the reads, and the head reads
+       through a register holding ``read_ptr + 1`` (``656eba0``). The new assertions
+       ``a_jobs_live`` and ``a_jobs_behind`` caught a planted fault in a copy. tdm_ingest
+       alone still misses by -79.2 ps on paths from its inputs through the channel framing and
+       the channel buffer (known issues)
+     - ``ingest_*``, ``make synth SYNTH_RUNS='out ingest'``, ``make pnr-ingest``,
+       ``make pnr-gate-ingest``
+   * - T-8
+     - two consecutive hits whose recomputes are both long exceed the limit, because the
+       second request waits for the first redo entry to be committed and read again
+     - medium
+     - open. It needs a second recompute in flight (preprocessing document, section "Two hits
+       on consecutive entries"). Synthesis and layout of the changed LLL files were not run
+     - ``top_parity_two_entries_heavy`` (fails)
+   * - T-9
+     - the parts of the large units without a multiplier had no layout, so their timing was
+       known only from synthesis
+     - medium
+     - the adder trees and the load of tdm_qr, the slot control of the front-end rotation, the
+       LLR metrics, the soft output, the LLR bank and the sort, merges and result gathering of
+       a search stage are laid out, some with stand-ins for their lanes and at reduced size
+       (layout document). The tops of the large units, ``tdm_qr_list``, ``tdm_lll_core``
+       around its lanes, ``tdm_lll_writer``, the y0 ring and the front end, loader, backlog,
+       buffers and stage control of tdm_search still have none, and the unregistered outputs
+       of ``qr_load`` are not timed with the logic after them
+     - ``make pnr-<unit>`` and ``make pnr-report`` for each instance, every goal met
+   * - T-10
+     - ``search_gather`` missed hold by -87.2 ps at WC, because hold repair stopped at its cap of
+       20 % of the cells. Its 4,233 inputs are timed with a minimum input delay of 33 ps
+       against a clock latency of about 180 ps
+     - low
+     - the cap is raised to 100 % for that instance alone (``46993a5``), which adds 14,856 hold
+       buffers. Inside ``tdm_search_stage`` the inputs come from registers on the same clock
+       tree. A lower cap was not run
+     - ``make pnr-search_gather`` (hold 75.7 ps at WC and 23.6 ps at BC), ``make pnr-rsqrt``
+       with the default cap, which gave its documented figures
