@@ -70,9 +70,10 @@ and the noise rows of every column. Five blocks act on it.
        16 rows with 64 more, writes the column back, and sums the 32
        squares of the updated column into its norm with a second 5-level tree.
 
-Every multiply takes both operands from registers and ends in a register. A product of
-16x16 bits or wider is formed as two partial products, one for each half of its narrower
-operand, and the next stage adds them together with the rounding constant. Each adder
+Every multiply takes both operands from registers and ends in a register. Every product
+is formed as a sum and a carry word by a tree of full adders, the two products of each
+output are compressed to two words before the register, and the next stage adds them with
+the rounding constant. Each adder
 level of a tree has its own stage. The unit column has one copy for the projection
 multipliers and one for the update multipliers, and each copy is loaded in the cycle
 before its multipliers read it, so synthesis keeps the two apart. The finer projection
