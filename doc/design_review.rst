@@ -735,10 +735,11 @@ each finding, its fix and what was run. The whole design has not been synthesize
      - the adder trees and the load of tdm_qr, the slot control of the front-end rotation, the
        LLR metrics, the soft output, the LLR bank and the sort, merges and result gathering of
        a search stage are laid out, some with stand-ins for their lanes and at reduced size
-       (layout document). The tops of the large units, ``tdm_qr_list``, ``tdm_lll_core``
-       around its lanes, ``tdm_lll_writer``, the y0 ring and the front end, loader, backlog,
-       buffers and stage control of tdm_search still have none, and the unregistered outputs
-       of ``qr_load`` are not timed with the logic after them
+       (implementation document, section "Layout"). The tops of the large units,
+       ``tdm_qr_list``, ``tdm_lll_core`` around its lanes, ``tdm_lll_writer``, the y0 ring and
+       the front end, loader, backlog, buffers and stage control of tdm_search still have
+       none, and the unregistered outputs of ``qr_load`` are not timed with the logic after
+       them
      - ``make pnr-<unit>`` and ``make pnr-report`` for each instance, every goal met
    * - T-10
      - ``search_gather`` missed hold by -87.2 ps at WC, because hold repair stopped at its cap of

@@ -74,8 +74,8 @@ operand widths, or at a reduced lane count, from the same configuration and cons
 parts without a multiplier are laid out with stand-ins in place of their lanes. The tops of the
 large units, the list of tdm_qr, the LLL engine around its lanes and its writer, the y0 ring of
 tdm_llr, and the front end, loader, backlog, buffers and stage control of tdm_search have no layout
-yet. The layout document gives the figures of every instance, the commit it was laid out from and
-the logic that follows each unregistered output.
+yet. The layout section of the implementation document gives the figures of every instance, the
+commit it was laid out from and the logic that follows each unregistered output.
 
 | unit | instances laid out | why |
 |---|---|---|
