@@ -490,8 +490,8 @@ estimate, but their own worst figure is not reported.
 Units synthesized alone after 81f3333
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The changes of tdm_qr, tdm_llr, tdm_out and tdm_ingest that followed were measured by synthesis of each
-unit alone, through its testbench top, with the same script and constraints. ``SYNTH_RUNS`` selects the
+The changes of tdm_qr, tdm_llr, tdm_out, tdm_ingest, tdm_lll and tdm_search that followed were measured
+by synthesis of each unit alone, through its testbench top, with the same script and constraints. ``SYNTH_RUNS`` selects the
 runs, so that ``make synth SYNTH_RUNS=qr`` synthesizes ``tdm_qr_tb_top`` alone and prints the summary of
 ``syn/report.py``. Each unit was also synthesized in the same way at commit ``8c643d9`` as the reference.
 The whole design has not been synthesized since ``81f3333``, and a unit synthesized alone sees its ports
@@ -722,6 +722,75 @@ Between registers only one endpoint fails.
      - the parity of the read data of ``u_chbuf``
      - -5.4
      - 1
+
+The operands that drive many multipliers in the search stages and in the LLL lanes are now copied once per
+lane or per product pair, and each copy is a kept register, so the netlists keep every copy. Before, synthesis
+had merged the diagonal of the child enumerator from 8 registers of 18 bits to one in every stage. tdm_lll
+was synthesized alone, and tdm_search by ``make synth-search-parts``. The search runs took 570 s before and
+1,533 s after on a loaded machine. The RTL of these units at ``ad999c1`` is the same as at ``9537bb6``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 12 12 12 14 14
+
+   * - Run
+     - Commit
+     - Cells
+     - Registers
+     - Area (um2)
+     - Worst setup slack (ps)
+     - By the layout estimate (ps)
+   * - ``make synth SYNTH_RUNS=lll SYNTH_THREADS=2 JOBS=1``
+     - ``8c643d9``
+     - 336,560
+     - 43,143
+     - 46,495.8
+     - -152.2
+     - 8.1
+   * - the same
+     - ``9537bb6``
+     - 348,711
+     - 46,103
+     - 47,896.8
+     - -135.7
+     - 7.0
+   * - ``make synth-search-parts SEARCH_PARTS_THREADS=2``
+     - ``8c643d9``
+     - 1,985,882
+     - 473,008
+     - 381,018.8
+     - -299.8
+     - -9.9
+   * - the same
+     - ``9537bb6``
+     - 1,982,111
+     - 475,324
+     - 380,322.6
+     - -283.4
+     - 17.1
+
+In tdm_lll the worst path at ``8c643d9`` ran from ``gc`` to ``rp_high`` in the rotation lanes (-152.2 ps),
+and the size reduction followed with ``row_ti_im`` to ``ip_ii`` and ``ip_ri`` (-117.9 ps and -114.3 ps) and
+``mu_w_im`` and ``mu_w_re`` to ``mp_ii_high`` and ``mp_rr_high`` (-109.8 ps and -108.8 ps). At ``9537bb6``
+the worst ``T`` and ``T^-1`` product paths give -8.3 ps and -7.7 ps, and the rotation lanes -110.5 ps
+(``ga_im`` to ``rp_high``). The new worst path runs from the sign bit ``col_w_im[0][23]`` to ``mp_ri_high``
+(-135.7 ps). That bit drives 29 loads inside a single product, so another copy cannot reduce it. The next
+is ``mu_w_re[1]`` to ``mp_ri_high`` (-122.2 ps).
+
+In tdm_search the failing groups at ``8c643d9`` were ``rcp`` to ``centre_high`` (-250.4 ps, 34 endpoints),
+``diag_1`` to ``rx_low`` and ``rx_high`` (-189.0 ps and -180.1 ps, 74 and 63 endpoints) and ``rcp`` to
+``centre_low`` (-131.5 ps). At ``9537bb6`` no endpoint of ``diag_1`` is among the 2,017 worst, which reach
+down to -90.1 ps, the worst path from the new mantissa copy ``mant`` gives -126.6 ps, and the worst path of
+the unit runs in ``u_centre`` from ``sym_q`` to ``part_high`` (-283.4 ps). A copy of the shift of the centre
+per lane (``a3c626c``) improved the stage alone but lengthened the path from ``shift_left`` to ``shifted``
+to -178.7 ps over 86 endpoints in the whole search unit, against -94.6 ps before, so ``ad999c1`` returns
+the centre to one shift register for both lanes.
+
+The same sub-units synthesized alone move by 30 to 100 ps between runs. ``tdm_search_expand`` gave
+-93.0 ps before and -97.6 ps after (-13.9 ps and -14.0 ps by the layout estimate, on the ripple adder from
+the symbol to ``rx``), ``tdm_search_centre`` with 2 lanes -72.6 ps and -105.5 ps (1.9 ps and -11.1 ps), and
+``tdm_search_stage`` at ``LEVEL`` 0 -275.3 ps, from an input port, and -183.2 ps (-17.5 ps and -20.4 ps).
+No make target runs these single-module syntheses.
 
 Reading the figures
 ~~~~~~~~~~~~~~~~~~~
