@@ -790,7 +790,6 @@ The same sub-units synthesized alone move by 30 to 100 ps between runs. ``tdm_se
 -93.0 ps before and -97.6 ps after (-13.9 ps and -14.0 ps by the layout estimate, on the ripple adder from
 the symbol to ``rx``), ``tdm_search_centre`` with 2 lanes -72.6 ps and -105.5 ps (1.9 ps and -11.1 ps), and
 ``tdm_search_stage`` at ``LEVEL`` 0 -275.3 ps, from an input port, and -183.2 ps (-17.5 ps and -20.4 ps).
-No make target runs these single-module syntheses.
 
 Reading the figures
 ~~~~~~~~~~~~~~~~~~~
