@@ -920,10 +920,11 @@ Layouts after the RTL changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The products of ``tdm_qr`` are now formed as carry-save words, the error rows and the metric sums of
-``tdm_llr`` were split into lower and upper parts, and the fan-out of ``tdm_out`` and ``tdm_ingest`` was
-reduced. The instances that hold the changed RTL were laid out again, one at a time, by
+``tdm_llr`` were split into lower and upper parts, the fan-out of ``tdm_out`` and ``tdm_ingest`` was
+reduced, and the operands that drive many multipliers in the search stages and the LLL lanes are copied
+once per lane. The instances that hold the changed RTL were laid out again, one at a time, by
 ``make pnr-<unit> PNR_CORES=2`` on a shared machine, and read by ``make pnr-report``. Every one of them
-met every goal at its first attempt. The other 15 of the first 22 instances stay at ``981ae34``.
+met every goal at its first attempt. The other 9 of the first 22 instances stay at ``981ae34``.
 
 The five QR instances, two of them new, were laid out from the RTL of commit ``334c36e``, which the
 commits that added ``qr_column_tree`` and ``qr_load`` (``cdc48b3``, ``332849d``) hold unchanged:
@@ -1116,6 +1117,97 @@ worst register path from ``u_ch_in.out_data`` back into the same buffer has 103.
 ``make pnr-gate-out`` passes all 8 cases of ``test_out`` on the netlist of ``out`` (168 s), and
 ``make pnr-gate-ingest`` both cases of ``ingest_normal`` on that of ``ingest`` (342 s). Both netlists show
 no unknown control output on the 16 cycles after reset.
+
+The four search and LLL lane instances and the two reduced LLL instances were laid out from the RTL of
+commit ``9537bb6``, and ``search_centre`` once more at ``ad999c1``, whose RTL is the same, with the same
+figures. The utilization of these layouts was not reported:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Area (um2)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Time (s)
+   * - ``search_expand``
+     - 25,953
+     - 3,670.0
+     - 112.0
+     - 42.0
+     - 919.5
+     - 17.7
+     - 0
+     - 0
+     - proved
+     - 379
+   * - ``search_centre``
+     - 28,151
+     - 3,992.2
+     - 87.5
+     - 45.8
+     - 898.2
+     - 18.6
+     - 0
+     - 0
+     - proved
+     - 214
+   * - ``lll_sr_lane``
+     - 10,330
+     - 1,341.3
+     - 64.2
+     - 30.5
+     - 715.5
+     - 15.5
+     - 0
+     - 0
+     - proved
+     - 217
+   * - ``lll_rot_lane``
+     - 16,011
+     - 2,123.5
+     - 71.4
+     - 48.8
+     - 719.1
+     - 20.1
+     - 0
+     - 0
+     - proved
+     - 294
+   * - ``lll_sr``
+     - 25,171
+     - 3,242.5
+     - 70.2
+     - 43.4
+     - 727.3
+     - 18.0
+     - 0
+     - 0
+     - proved
+     - 257
+   * - ``lll_rot``
+     - 40,592
+     - 5,249.8
+     - 45.7
+     - 73.4
+     - 708.6
+     - 30.6
+     - 0
+     - 0
+     - proved
+     - 436
+
+Against ``981ae34``, ``lll_sr_lane`` has 1,120 more cells and 64.2 ps of setup slack at WC (108.3 ps
+before), ``lll_sr`` 70.2 ps (118.3 ps) and ``search_centre`` 87.5 ps (113.4 ps). ``lll_rot`` has 40,592 cells
+after layout, past the 40,000 of a block laid out whole. ``search_count`` did not change and was not laid
+out again. The changes of ``tdm_lll`` and ``tdm_lll_writer`` in the recovery from two consecutive hits lie
+outside every LLL instance.
 
 Ports of the lanes and rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
