@@ -55,9 +55,10 @@ Missed targets and missing features
   The implementation document gives the per-unit figures. The later rule of the search loader
   that erases a repaired PRB of an erased channel entry without a recompute (two conditions) is
   not in that run, nor in the netlist tests below.
-* Clock, units synthesized alone: the later changes of tdm_qr, tdm_llr, tdm_out and tdm_ingest
-  were measured by synthesis of each unit through its testbench top (``make synth SYNTH_RUNS=qr``,
-  ``SYNTH_RUNS=llr`` and ``SYNTH_RUNS='out ingest'``), against the same run at ``8c643d9``. The
+* Clock, units synthesized alone: the later changes of tdm_qr, tdm_llr, tdm_out, tdm_ingest,
+  tdm_lll and tdm_search were measured by synthesis of each unit through its testbench top
+  (``make synth SYNTH_RUNS=qr``, ``SYNTH_RUNS=llr``, ``SYNTH_RUNS='out ingest'``,
+  ``SYNTH_RUNS=lll`` and ``make synth-search-parts``), against the same run at ``8c643d9``. The
   whole design has not been synthesized since ``81f3333``. tdm_out now meets the clock by static
   timing (325.8 ps at ``656eba0``, -26.7 ps before). tdm_qr misses by -82.2 ps at ``334c36e``
   (-210.4 ps before), on 131 of the 2,000 reported endpoints. None of them is a product register.
@@ -70,8 +71,12 @@ Missed targets and missing features
   code. tdm_ingest misses by -79.2 ps at ``656eba0`` (-128.8 ps before), only on paths from its
   inputs ``queue_tag`` and ``ctl_abort`` through the channel framing or the channel buffer to the
   enable of ``tdm_elastic`` (84 loads), and between registers on one path of -5.4 ps
-  (``u_chbuf.write_valid`` to the parity of the read data). The implementation document gives
-  the tables.
+  (``u_chbuf.write_valid`` to the parity of the read data). tdm_lll misses by -135.7 ps at
+  ``9537bb6`` (-152.2 ps before), from the sign bit of a column operand of the size reduction,
+  which drives 29 loads inside a single product. tdm_search misses by -283.4 ps (-299.8 ps
+  before), in the centre products of a stage (``sym_q`` to ``part_high``), and no path from the
+  enumerator diagonal is among its 2,017 worst endpoints. The implementation document gives the
+  tables.
 * Layout: ``PNR_UNITS`` holds 30 instances. Every part that holds a multiplier is laid out, by
   one lane or row, or at 2 of 8 lanes, and so are the adder trees of ``tdm_qr_column``
   (``qr_column_tree``), the channel load of tdm_qr (``qr_load``), the slot control of
@@ -88,16 +93,19 @@ Missed targets and missing features
   ``tdm_lll_writer``, the y0 ring of tdm_llr, and in tdm_search the front end around the
   rotation, the loader, the backlog, the y0 FIFO, the stage input buffers of ``tdm_search_pipe``
   and the control of each stage. ``search_rotate_lane`` has 37,339 cells after synthesis and
-  43,033 after layout, where buffers and hold cells are added.
+  43,033 after layout, where buffers and hold cells are added, and ``qr_scale`` (44,657) and
+  ``lll_rot`` (40,592) are past 40,000 cells after layout.
 * Layout at several commits: the 22 first instances were laid out from the RTL of ``981ae34``
   with ``make pnr-<unit> PNR_CORES=1``, four at a time, and read by ``make pnr-report``. The
-  serial target ``make pnr`` itself was not run. Seven of them were laid out again after their
+  serial target ``make pnr`` itself was not run. Thirteen of them were laid out again after their
   RTL changed, with ``make pnr-<unit> PNR_CORES=2``: ``qr_column_row``, ``qr_noise`` and
   ``qr_scale`` from the RTL of ``334c36e``, ``llr_error`` and ``llr_sum`` from that of
-  ``6497fc9``, and ``out`` and ``ingest`` from that of ``656eba0``. ``qr_column_tree`` and
+  ``6497fc9``, ``out`` and ``ingest`` from that of ``656eba0``, and ``search_expand``,
+  ``search_centre``, ``lll_sr_lane``, ``lll_rot_lane``, ``lll_sr`` and ``lll_rot`` from that of
+  ``9537bb6``. ``qr_column_tree`` and
   ``qr_load`` were laid out from the RTL of ``334c36e``, ``llr_metric`` at ``7eeb6b7``, and
   ``search_rotate``, ``llr_soft``, ``llr_bank``, ``search_select`` and ``search_gather`` each at the
-  commit that added or changed its instance. The other 15 instances stay at ``981ae34``.
+  commit that added or changed its instance. The other 9 instances stay at ``981ae34``.
   ``make pnr-gate-out`` and ``make pnr-gate-ingest`` pass on the netlists of ``656eba0`` (8 cases
   of ``test_out``, both cases of ``ingest_normal``, and the reset check of each).
 * Layout of ``search_gather``: it meets hold only with a cap of 100 % on the buffers of hold
