@@ -60,7 +60,7 @@ known-issues list gives every miss with its reason.
 | mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved equivalent, none waived) | 30, at most 2 waived | `make mutants` | `b8a0f00` |
 | formal proofs | 15 of 15 pass: 11 unbounded proofs, 2 bounded proofs and 2 cover runs. The two order proofs of the search stage run by induction since `597b81c`, and the whole set has not been run since | every proof passes | `make formal` | `b8a0f00` |
 | clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -326.4 ps by static timing, met with 1.3 ps to spare by the layout estimate of synthesis | 1.667 ns | `make synth` | `81f3333` |
-| layout of the 30 unit, sub-unit, lane, row and part instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 22.2 ps and worst hold slack 11.8 ps (both `qr_column_tree`), every routed netlist proved equal to its RTL. 15 instances at `981ae34` (layout script of `9de89fd`). `qr_column_row`, `qr_column_tree`, `qr_load`, `qr_noise` and `qr_scale` from the RTL of `334c36e`, `llr_error` and `llr_sum` from that of `6497fc9`, `llr_metric` at `7eeb6b7`, `out` and `ingest` from the RTL of `656eba0`, `search_rotate` at `3eaca7a`, `llr_soft` at `79e3546`, `llr_bank` at `c6c9b87`, `search_select` at `16589d1` and `search_gather` at `46993a5` | no negative slack, 0, 0, proved | `make pnr-<unit>` for each instance, then `make pnr-report` | as listed |
+| layout of the 30 unit, sub-unit, lane, row and part instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 22.2 ps and worst hold slack 11.8 ps (both `qr_column_tree`), every routed netlist proved equal to its RTL. 9 instances at `981ae34` (layout script of `9de89fd`). `qr_column_row`, `qr_column_tree`, `qr_load`, `qr_noise` and `qr_scale` from the RTL of `334c36e`, `llr_error` and `llr_sum` from that of `6497fc9`, `llr_metric` at `7eeb6b7`, `out` and `ingest` from the RTL of `656eba0`, `search_expand`, `search_centre`, `lll_sr_lane`, `lll_rot_lane`, `lll_sr` and `lll_rot` from that of `9537bb6`, `search_rotate` at `3eaca7a`, `llr_soft` at `79e3546`, `llr_bank` at `c6c9b87`, `search_select` at `16589d1` and `search_gather` at `46993a5` | no negative slack, 0, 0, proved | `make pnr-<unit>` for each instance, then `make pnr-report` | as listed |
 | synthesized unit netlists of `tdm_out`, `tdm_ctl`, `tdm_ingest`, `tdm_state_buf`: unit test, and reset from unknown values | pass: 8, 11, 2 and 5 cases, every control output known after reset. The netlists of `tdm_out` and `tdm_ingest` at `656eba0` pass the same checks (`make pnr-gate-out`, `make pnr-gate-ingest`) | pass | `make pnr-gate` | `981ae34` |
 | synthesized unit netlists of `tdm_qr`, `tdm_lll`, `tdm_llr` and the search pipeline: a subset of each unit test | pass | pass | `make gate-units` | `e5ede73` (RTL of `0ef57ba`) |
 | whole-design netlist: reset from unknown values | every control output known, `ID` and `STATUS` read correctly | pass | `make gate-top-reset` | `81f3333` |
@@ -89,7 +89,7 @@ Release 1.0 is not marked. Every feature is built and tested at the top level, n
 corruption or hang is known, and the whole-design netlist passes a top-level test against the
 model. The release is held back by the clock, because static timing of the whole design before
 layout still fails paths in six units at `81f3333` (the laid-out instances meet it), and tdm_qr,
-tdm_llr and tdm_ingest still fail it when synthesized alone at the later RTL. It is also held back
+tdm_llr, tdm_ingest, tdm_lll and tdm_search still fail it when synthesized alone at the later RTL. It is also held back
 by the recovery from parity hits on two consecutive state entries, which adds 2,369 cycles against
 2,000 when both PRBs need long recomputes (1,853 in `top_parity_two_entries`). Misses and open
 items are listed in [doc/known_issues.rst](doc/known_issues.rst).
