@@ -635,9 +635,10 @@ Review of the timing and layout changes
 ---------------------------------------
 
 The whole-design synthesis at ``81f3333`` missed the clock in six units. The failing paths of tdm_qr,
-tdm_llr, tdm_out and tdm_ingest were traced to their cause and changed, each unit was synthesized
-alone before and after the change, and the parts without a layout were laid out. Rows T-1 to T-10 give
-each finding, its fix and what was run. The whole design has not been synthesized again since.
+tdm_llr, tdm_out, tdm_ingest, tdm_search and tdm_lll were traced to their cause and changed, each unit
+was synthesized alone before and after the change, and the parts without a layout were laid out. Rows
+T-1 to T-12 give each finding, its fix and what was run. The whole design has not been synthesized
+again since.
 
 .. list-table::
    :header-rows: 1
@@ -751,3 +752,29 @@ each finding, its fix and what was run. The whole design has not been synthesize
        tree. A lower cap was not run
      - ``make pnr-search_gather`` (hold 75.7 ps at WC and 23.6 ps at BC), ``make pnr-rsqrt``
        with the default cap, which gave its documented figures
+   * - T-11
+     - synthesis merged the diagonal of the child enumerator of every search stage from 8 copies
+       into one register of 18 bits that drove the products of all lanes, and the reciprocal
+       mantissa drove the centre products of both lanes. tdm_search missed by -299.8 ps at
+       ``8c643d9`` (``rcp`` to ``centre_high`` -250.4 ps, ``diag_1`` to ``rx_low`` -189.0 ps)
+     - medium
+     - one kept copy of the diagonal and of the mantissa per lane (``138954e``, ``7b8a310``). No
+       path of ``diag_1`` is among the 2,017 worst endpoints, and tdm_search misses by -283.4 ps
+       in the centre products. Per-lane copies of the centre shift (``a3c626c``) lengthened the
+       shift path in the whole unit to -178.7 ps and were taken back (``ad999c1``). Whole-design
+       synthesis and ``search_fe*`` were not run
+     - ``search_pipe``, ``search_pipe_small``, ``search_pipe_small_macros``, ``top_fixed_*``,
+       ``make synth-search-parts``, ``make pnr-search_expand``, ``make pnr-search_centre``
+   * - T-12
+     - the coefficients and the column and row operands of the LLL lanes each drove several
+       products (tdm_lll -152.2 ps alone at ``8c643d9``, from ``gc`` to ``rp_high`` in the
+       rotation lanes)
+     - medium
+     - two copies of ``mu`` for each of the W, T and T^-1 products and of ``col_w``, ``col_t`` and
+       ``row_ti`` in the size-reduction lane (``22280df``), and one copy of ``ga_re``, ``ga_im``
+       and ``gc`` per row operand in the rotation lane (``9537bb6``). tdm_lll misses by
+       -135.7 ps alone, from a sign bit with 29 loads inside one product, which a copy cannot
+       reduce. Whole-design synthesis was not run
+     - ``lll_unit``, ``recompute*``, ``top_lll_*``, ``top_swap_cap``, ``top_t_overflow``,
+       ``make synth SYNTH_RUNS=lll``, ``make pnr-lll_sr_lane``, ``make pnr-lll_rot_lane``,
+       ``make pnr-lll_sr``, ``make pnr-lll_rot``
