@@ -89,10 +89,11 @@ Release 1.0 is not marked. Every feature is built and tested at the top level, n
 corruption or hang is known, and the whole-design netlist passes a top-level test against the
 model. The release is held back by the clock, because static timing of the whole design before
 layout still fails paths in six units at `81f3333` (the laid-out instances meet it), and tdm_qr,
-tdm_llr, tdm_ingest, tdm_lll and tdm_search still fail it when synthesized alone at the later RTL. It is also held back
-by the recovery from parity hits on two consecutive state entries, which adds 2,369 cycles against
-2,000 when both PRBs need long recomputes (1,853 in `top_parity_two_entries`). Misses and open
-items are listed in [doc/known_issues.rst](doc/known_issues.rst).
+tdm_llr, tdm_ingest, tdm_lll and tdm_search still fail it when synthesized alone at the later
+RTL. It is also held back by the recovery from parity hits on two consecutive state entries,
+which adds 2,369 cycles against 2,000 when both PRBs need long recomputes (1,853 in
+`top_parity_two_entries`). Misses and open items are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
 
 ## Building and testing
 
