@@ -208,7 +208,7 @@ Weaknesses found by review or probes
   ``issue_index``) and ``idle`` (a compare of ``outstanding``). The logic that follows them inside
   tdm_qr is not covered by a layout, and its delay against the output budget of 333 ps has not
   been measured.
-* The saturation of the LLR error rows is checked by the tests only at its presence. Removing
+* The tests catch a missing saturation in the LLR error rows but not a wrong bound. Removing
   the upper saturation fails ``llr``, and moving its bound or its value by 1 is not caught,
   because no test reaches those boundaries.
 * The hold closure of ``search_gather`` holds for the instance laid out alone with the
