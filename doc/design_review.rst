@@ -514,8 +514,8 @@ R-1 to R-12 are its findings. Figures name the test that measured them.
      - medium
      - measured together. A reduced engine PRB behind a kept entry is dropped and replayed,
        so the first redo entry is no longer written after a whole extra entry, and the last
-       pass of a redo entry leaves out the unused words: 1,853 cycles (2,060 before). With two
-       long recomputes 2,369, missed, listed in the known issues (T-8)
+       pass of a redo entry leaves out the unused words. The two hits add 1,853 cycles (2,060
+       before), and 2,369 with two long recomputes, missed and listed in the known issues (T-8)
      - ``top_parity_two_entries``, ``top_parity_two_entries_heavy`` (fails)
    * - R-12
      - the documents gave two bits for the injection of the state buffer
