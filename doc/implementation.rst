@@ -1189,15 +1189,52 @@ testbench on the RTL build with the checkers.
 The operations of ``registers.txt`` are a write (0), a read compared under the mask (1), a read repeated
 every 50 cycles until it matches under the mask (2), the release of the input beats up to the channel and
 RE counts in the data and mask fields (3), a wait until the number of LLR beats in the data field has left
-(4), and a wait of the cycles in the data field (5). An input starts a beat only after a transfer or from
+(4), a wait of the cycles in the data field (5), holding the output's ready low while the data field is 1
+(6), and a wait until every released input beat is taken and, when the data field is 1, an LLR beat is
+valid (7). An input starts a beat only after a transfer or from
 idle, so that a pause never takes back a valid beat. The testbench steps the pause patterns of the cocotb
 test by its own cycle count, so the gaps fall on other cycles and the short case takes 4,562 cycles against
 the 4,574 of the cocotb test. The expected values do not depend on the timing.
 
-``make test`` runs the testbench on the RTL build in ``top_gate_bench``. Both cases must pass, and three
+Besides the short and layers cases, ``GATE_TOP_CASE`` selects three error cases, which the writer builds from
+the model and which use only the ports, with no input pauses or output backpressure:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Case
+     - Stimulus
+     - Expected
+   * - ``skip``
+     - two jobs queued (tags 10 and 11), and both streams carry only the second (1 PRB), so the first
+       (10 PRBs) is skipped
+     - 1,440 REs of the skipped job erased with the PRB-erased flag and a FLAGGED record with 10 erased
+       PRBs, the second job bit-exact with an OK record, ``FRAMING_CH`` 1, ``FRAMING_RE`` 1,
+       ``PRB_ERASED`` 10 and ``ABORT`` 0
+   * - ``abort``
+     - the output held from the start, a 1-PRB job sent whole, and ``CONTROL.ABORT`` written once every
+       beat is taken and RE 0 waits on the output
+     - RE 0 keeps its LLRs, REs 1 to 143 leave erased with the aborted flag, an ABORTED record of 144 REs
+       with 143 erased, ``ABORT`` count 1 and a first log entry for the abort, then a clean job
+       bit-exact
+   * - ``framing``
+     - a 3-PRB job whose channel PRB 1 has no ``tlast`` and whose RE PRB 2 loses beat 5
+     - PRB 1 erased with the PRB-erased flag, the REs of PRB 2 erased, a FLAGGED record,
+       ``FRAMING_CH`` 1, ``FRAMING_RE`` 1, ``PRB_ERASED`` 1 and a first log entry from tdm_ingest for
+       PRB 61 and tag 30, then a clean job bit-exact
+
+Every RE of a case is also checked against the scoreboard of the top-level tests before the case is
+written. None of the three cases depends on the cycle counts of the QR, LLL, search or LLR units, and the
+model gives no LLL swap in any of them.
+
+``make test`` runs the testbench on the RTL build in ``top_gate_bench``. All five cases must pass, and three
 faults planted in copies of the case files must fail with their own message: one bit of LLR beat 700
 flipped, an unparsed register line and a missing pause file. The short case must also fail on the
-watchdog when it is given ``+cycle_limit=1000``.
+watchdog when it is given ``+cycle_limit=1000``. Each error case must also fail on a copy of the RTL with a
+fault planted in its path: a skipped job erased as a job of 8 PRBs (fails at LLR beat 1,151), aborted REs
+that keep their LLR bytes (beat 1) and a channel PRB closed without ``tlast`` (beat 144). The test passes
+12 cases in 154 s (``make test TESTS=top_gate_bench JOBS=1``).
 
 ``make gate-top`` runs ``test_gate_short`` itself through cocotb, and ``GATE_TOP_FILTER`` picks another case,
 such as ``test_gate_layers``. The test logs the cycle reached and the simulation speed every 200 cycles. It
@@ -1295,5 +1332,75 @@ that cocotb needs in 19.6 GB of the machine's 24 GB and then ran at 0.3 cycles a
 have taken about 4 hours. The reset check of that netlist passed in 17 s and 3.9 GB. The same check on the
 RTL build passes too, and it fails on a copy of the RTL in which the read response flag of ``tdm_ctl`` is
 left out of reset, which shows that it can see an unknown output.
+
+Netlist runs at commit 8c643d9
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole design was synthesized once more from the RTL of commit ``8c643d9``, before the timing changes
+of the units, by ``nice make synth SYNTH_THREADS=3`` at commit ``54a7f38``, which changes only tests and
+documents. The run took 2,378 s at a load of about 19 and peaked at about 9.3 GB. It gave 3,054,406 cells
+and 649,900 registers, a worst setup slack of -399.9 ps in the update products of the QR rows
+(``unit_update`` to ``update_part``) and 6.0 ps by the layout estimate. The worst slack of each unit was
+0.4 ps for tdm_ctl, -48.4 ps for tdm_ingest, -399.9 ps for tdm_qr, -258.1 ps for tdm_lll, 258.3 ps for
+tdm_state_buf, -327.4 ps for tdm_search, -178.0 ps for tdm_llr and 26.5 ps for tdm_out. The log again
+reports 88,568 register bits that became constants.
+
+Every case of the plain testbench ran on that netlist with one simulator thread. The cycle counts equal
+those of the RTL build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 12 22 12
+
+   * - Run
+     - Result
+     - Cycles
+     - Build, wall time, speed
+     - Peak memory
+   * - ``make gate-top-sv GATE_TOP_CASE=skip``
+     - passes, 1,728 of 1,728 beats
+     - 6,942
+     - 48 s, 379 s, 21.0 cycles a second
+     - 5,974 MB
+   * - ``make gate-top-sv GATE_TOP_CASE=abort``
+     - passes, 432 of 432 beats
+     - 3,879
+     - 72 s, 280 s, 18.6 cycles a second
+     - 5,968 MB
+   * - ``make gate-top-sv GATE_TOP_CASE=framing``
+     - passes, 720 of 720 beats
+     - 5,074
+     - 42 s, 220 s, 28.5 cycles a second
+     - 5,993 MB
+   * - ``make gate-top-sv``
+     - passes, 1,296 of 1,296 beats
+     - 4,562
+     - 53 s, 225 s, 26.5 cycles a second
+     - 5,988 MB
+   * - ``make gate-top-sv GATE_TOP_CASE=layers``
+     - passes, 864 of 864 beats
+     - 6,706
+     - 65 s, 328 s, 25.5 cycles a second
+     - 6,273 MB
+   * - ``make gate-top-reset``
+     - passes. No control output is unknown on any of the 64 cycles, ``ID`` reads ``0x54444D01`` and
+       ``STATUS`` reads ``0x00000001``
+     - 64 after 8 of reset, then two reads
+     - 38 s in all
+     - 4.1 GB
+
+No case recomputes a PRB after a state parity hit, repairs a state header or flushes, and none reaches
+the loader rule for a repaired PRB of an erased channel entry, so these paths are in the netlist but are
+not exercised. ``make gate-top`` was not run, for its memory. Every case of ``make gate-top-sv`` writes
+to the same build folder.
+
+The unit netlist of tdm_llr was synthesized again from the RTL of ``8c643d9`` by
+``make gate-synth-llr GATE_THREADS=3`` (501,476 cells, 91,385 registers, 335 s). Synthesis warned that some
+cells give an unknown value at power-up where the RTL has a value. ``make gate-llr`` with
+``GATE_FILTER_llr`` passed 8 of the 14 cases at 7.6 to 8.0 GB: ``test_full_scale_metrics``,
+``test_gain_extremes``, ``test_erasures_and_markers``, ``test_erased_before_bank``, ``test_abort``,
+``test_zero_clip``, ``test_clipped_components`` and ``test_clip_register_and_gain``. The other six were not
+run. This netlist holds the LLR RTL before the split of the error rows (``6e68804`` to ``6497fc9``). The
+netlists of tdm_qr, tdm_lll and the search pipeline are still those of ``0ef57ba``.
 
 .. include:: layout.rst
