@@ -638,7 +638,7 @@ The whole-design synthesis at ``81f3333`` missed the clock in six units. The fai
 tdm_llr, tdm_out, tdm_ingest, tdm_search and tdm_lll were traced to their cause and changed, each unit
 was synthesized alone before and after the change, and the parts without a layout were laid out. Rows
 T-1 to T-12 give each finding, its fix and what was run. The whole design has not been synthesized
-again since.
+from the changed RTL. Row T-13 covers the gate-level cases of the whole design.
 
 .. list-table::
    :header-rows: 1
@@ -778,3 +778,15 @@ again since.
      - ``lll_unit``, ``recompute*``, ``top_lll_*``, ``top_swap_cap``, ``top_t_overflow``,
        ``make synth SYNTH_RUNS=lll``, ``make pnr-lll_sr_lane``, ``make pnr-lll_rot_lane``,
        ``make pnr-lll_sr``, ``make pnr-lll_rot``
+   * - T-13
+     - the whole-design netlist ran only clean cases, so a skipped job, an abort and framing
+       errors were never exercised at gate level
+     - medium
+     - three error cases (``skip``, ``abort``, ``framing``) written from the model, driven only
+       through the ports, each shown to fail on a copy of the RTL with a fault in its path. All
+       five cases pass on the netlist of the RTL of ``8c643d9``. A recompute after a state
+       parity hit, a repaired header, a flush and the loader rule for a repaired PRB of an
+       erased channel entry are still not exercised at gate level, ``make gate-top`` was not
+       run, and the netlist of the current RTL is not yet simulated
+     - ``top_gate_bench``, ``make gate-top-sv`` (``GATE_TOP_CASE`` ``skip``, ``abort``,
+       ``framing``, ``layers`` and the default), ``make gate-top-reset``

@@ -271,11 +271,13 @@ Top-level tests
      - the netlist's top-level test
      -
    * - ``top_gate_bench``
-     - the plain testbench of ``make gate-top-sv`` on the RTL build with both cases written by the
-       model, which must pass, and with a flipped LLR bit, an unparsed line, a missing file and a
-       short cycle watchdog, each of which must fail with its own message
-     - the plain testbench of the netlist test
-     -
+     - the plain testbench of ``make gate-top-sv`` on the RTL build with all five cases written by
+       the model, which must pass, and with a flipped LLR bit, an unparsed line, a missing file and
+       a short cycle watchdog, each of which must fail with its own message. Each error case also
+       runs on a copy of the RTL with a fault planted in its path (a skipped job erased as 8 PRBs,
+       aborted REs that keep their LLRs, a channel PRB closed without ``tlast``), and each must fail
+     - the plain testbench of the netlist test and its skip, abort and framing cases
+     - T-13
    * - ``top_accuracy_draws``
      - the two ill-conditioned 8x8 64QAM draws of the directed case
        ``dv/tests/cases/accuracy_8x8_64qam_23db.json`` as one 2-PRB job, each draw's 16 REs
