@@ -121,7 +121,11 @@ Missed targets and missing features
   the RTL build. ``make gate-top``, which runs the same case through cocotb, has not completed
   on any netlist, because the simulator needs 19.6 GB to build the netlist with cocotb access.
   The unit netlists of ``make gate-units`` were synthesized from the RTL before the LLR gain
-  lanes, the QR column update and the lane modules, and each ran a subset of its cases.
+  lanes, the QR column update and the lane modules, and each ran a subset of its cases. The
+  netlist of tdm_llr was synthesized again from the RTL of ``8c643d9`` (``make gate-synth-llr``),
+  before the split of its error rows, and passes 8 of its 14 cases in ``make gate-llr``. The
+  other 6 were not run. The netlists of tdm_qr, tdm_lll and the search pipeline are still those
+  of ``0ef57ba``.
 * Accuracy: ``make accuracy`` at 48,000 vectors per point (commit ``b4b1241``) misses no point,
   but neither detector erred at any of the six points, so the ratio is not resolved anywhere.
   The model document gives the bounds.
