@@ -637,8 +637,10 @@ Review of the timing and layout changes
 The whole-design synthesis at ``81f3333`` missed the clock in six units. The failing paths of tdm_qr,
 tdm_llr, tdm_out, tdm_ingest, tdm_search and tdm_lll were traced to their cause and changed, each unit
 was synthesized alone before and after the change, and the parts without a layout were laid out. Rows
-T-1 to T-12 give each finding, its fix and what was run. The whole design has not been synthesized
-from the changed RTL. Row T-13 covers the gate-level cases of the whole design.
+T-1 to T-12 give each finding, its fix and what was run. The whole design was then synthesized from the
+changed RTL at ``ea7ae26`` (implementation document, section "Run at commit ea7ae26"), where the worst
+setup slack rose from -326.4 ps to -221.2 ps and tdm_ingest and tdm_out meet the clock. Row T-13 covers
+the gate-level cases of the whole design.
 
 .. list-table::
    :header-rows: 1
@@ -655,8 +657,8 @@ from the changed RTL. Row T-13 covers the gate-level cases of the whole design.
        model on a loaded machine, so ``make formal`` could fail on its time limit alone
      - medium
      - the stage proofs assert the invariants of the context queue and the mark, and both order
-       proofs run by induction at depth 8 (``597b81c``, formal document). ``make formal`` has
-       not been run in full since
+       proofs run by induction at depth 8 (``597b81c``, formal document). ``make formal``
+       passes 15 of 15 at ``597b81c`` and at ``bd0c991``
      - ``make formal`` (``search_stage_order``, ``search_stage_order_pairs``, 18 s and 25 s)
    * - T-2
      - synthesis built every product of tdm_qr as an array multiplier whose adds form a chain
@@ -666,8 +668,8 @@ from the changed RTL. Row T-13 covers the gate-level cases of the whole design.
      - every product of ``rtl/qr`` is formed as a sum and a carry word by a tree of full adders
        with no carry propagation, and the next stage adds them (``334c36e``). No stage was
        added, and every QR value stays bit-exact. tdm_qr alone still misses by -82.2 ps, on
-       wide carry-propagating adds and in ``tdm_rsqrt`` (known issues). Whole-design synthesis
-       was not run
+       wide carry-propagating adds and in ``tdm_rsqrt`` (known issues). In the whole design at
+       ``ea7ae26`` tdm_qr misses by -178.3 ps, and meets the clock with its nets buffered
      - ``qr``, ``qr_product_*``, ``qr_compress``, ``make synth SYNTH_RUNS=qr``, ``make throughput``
        (5.785 cycles per vector, 664.8 cycles per PRB)
    * - T-3
@@ -689,8 +691,9 @@ from the changed RTL. Row T-13 covers the gate-level cases of the whole design.
        saturation (``6e68804``). The regularization sums are split in the same way
        (``458d396``). Latency is unchanged. No error-row path is among the 2,000 worst
        endpoints of tdm_llr alone. tdm_llr alone still misses by -201.5 ps in RTL that did
-       not change (known issues). Whole-design synthesis, ``make gate-units`` and the formal
-       and coverage runs were not run
+       not change (known issues). In the whole design at ``ea7ae26`` tdm_llr misses by
+       -86.4 ps, and meets the clock with its nets buffered. ``make gate-units`` was not run on
+       this RTL
      - ``llr``, ``top_fixed_*``, ``top_full_scale*``, ``top_py3gpp``, ``top_mixed``,
        ``top_back_to_back``, ``make synth SYNTH_RUNS=llr``, ``make pnr-llr_error``,
        ``make pnr-llr_sum``
@@ -708,7 +711,8 @@ from the changed RTL. Row T-13 covers the gate-level cases of the whole design.
      - medium
      - the counts are cleared when a job's first RE is loaded and take each RE after its last
        beat, and the record adds the current RE from the register (``c48fcab``). tdm_out alone
-       meets the clock with 325.8 ps, and ``out`` meets every layout goal at ``656eba0``
+       meets the clock with 325.8 ps, and ``out`` meets every layout goal at ``656eba0``. In the
+       whole design at ``ea7ae26`` tdm_out meets the clock with 294.2 ps
      - ``out``, ``make formal PROOFS=out,out_reach``, ``make synth SYNTH_RUNS='out ingest'``,
        ``make pnr-out``, ``make pnr-gate-out``
    * - T-7
@@ -719,7 +723,8 @@ from the changed RTL. Row T-13 covers the gate-level cases of the whole design.
        through a register holding ``read_ptr + 1`` (``656eba0``). The new assertions
        ``a_jobs_live`` and ``a_jobs_behind`` caught a planted fault in a copy. tdm_ingest
        alone still misses by -79.2 ps on paths from its inputs through the channel framing and
-       the channel buffer (known issues)
+       the channel buffer (known issues). In the whole design at ``ea7ae26`` tdm_ingest meets
+       the clock with 87.1 ps
      - ``ingest_*``, ``make synth SYNTH_RUNS='out ingest'``, ``make pnr-ingest``,
        ``make pnr-gate-ingest``
    * - T-8
@@ -727,7 +732,8 @@ from the changed RTL. Row T-13 covers the gate-level cases of the whole design.
        second request waits for the first redo entry to be committed and read again
      - medium
      - open. It needs a second recompute in flight (preprocessing document, section "Two hits
-       on consecutive entries"). Synthesis and layout of the changed LLL files were not run
+       on consecutive entries"). The changed LLL files are in the whole-design synthesis at
+       ``ea7ae26``, and the layout instances of tdm_lll do not hold them
      - ``top_parity_two_entries_heavy`` (fails)
    * - T-9
      - the parts of the large units without a multiplier had no layout, so their timing was
@@ -761,8 +767,9 @@ from the changed RTL. Row T-13 covers the gate-level cases of the whole design.
      - one kept copy of the diagonal and of the mantissa per lane (``138954e``, ``7b8a310``). No
        path of ``diag_1`` is among the 2,017 worst endpoints, and tdm_search misses by -283.4 ps
        in the centre products. Per-lane copies of the centre shift (``a3c626c``) lengthened the
-       shift path in the whole unit to -178.7 ps and were taken back (``ad999c1``). Whole-design
-       synthesis and ``search_fe*`` were not run
+       shift path in the whole unit to -178.7 ps and were taken back (``ad999c1``). In the whole
+       design at ``ea7ae26`` tdm_search misses by -221.2 ps, in the same centre products.
+       ``search_fe*`` was not run, because no front-end file changed
      - ``search_pipe``, ``search_pipe_small``, ``search_pipe_small_macros``, ``top_fixed_*``,
        ``make synth-search-parts``, ``make pnr-search_expand``, ``make pnr-search_centre``
    * - T-12
@@ -774,7 +781,8 @@ from the changed RTL. Row T-13 covers the gate-level cases of the whole design.
        ``row_ti`` in the size-reduction lane (``22280df``), and one copy of ``ga_re``, ``ga_im``
        and ``gc`` per row operand in the rotation lane (``9537bb6``). tdm_lll misses by
        -135.7 ps alone, from a sign bit with 29 loads inside one product, which a copy cannot
-       reduce. Whole-design synthesis was not run
+       reduce. In the whole design at ``ea7ae26`` tdm_lll misses by -205.7 ps, in the rotation
+       lanes
      - ``lll_unit``, ``recompute*``, ``top_lll_*``, ``top_swap_cap``, ``top_t_overflow``,
        ``make synth SYNTH_RUNS=lll``, ``make pnr-lll_sr_lane``, ``make pnr-lll_rot_lane``,
        ``make pnr-lll_sr``, ``make pnr-lll_rot``
@@ -784,9 +792,9 @@ from the changed RTL. Row T-13 covers the gate-level cases of the whole design.
      - medium
      - three error cases (``skip``, ``abort``, ``framing``) written from the model, driven only
        through the ports, each shown to fail on a copy of the RTL with a fault in its path. All
-       five cases pass on the netlist of the RTL of ``8c643d9``. A recompute after a state
-       parity hit, a repaired header, a flush and the loader rule for a repaired PRB of an
-       erased channel entry are still not exercised at gate level, ``make gate-top`` was not
-       run, and the netlist of the current RTL is not yet simulated
+       five cases pass on the netlist of the RTL of ``8c643d9`` and on that of ``ea7ae26``. A
+       recompute after a state parity hit, a repaired header, a flush and the loader rule for a
+       repaired PRB of an erased channel entry are still not exercised at gate level, and
+       ``make gate-top`` was not run
      - ``top_gate_bench``, ``make gate-top-sv`` (``GATE_TOP_CASE`` ``skip``, ``abort``,
        ``framing``, ``layers`` and the default), ``make gate-top-reset``

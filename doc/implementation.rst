@@ -93,7 +93,7 @@ and no case analysis.
 Results
 -------
 
-The current figures are those of the run at commit ``81f3333`` in the section "Run at commit 81f3333"
+The current figures are those of the run at commit ``ea7ae26`` in the section "Run at commit ea7ae26"
 below. The earlier runs are kept because the failing paths are analysed on them.
 
 The figures below were measured by ``make synth`` on ``tdm_top`` at commit ``a386e0f``, after every
@@ -333,7 +333,7 @@ on paths whose RTL did not change (from 29.9 ps and 86.8 ps), and the design gre
 Run at commit 81f3333
 ~~~~~~~~~~~~~~~~~~~~~
 
-The current figures were measured by ``make synth JOBS=1 SYNTH_THREADS=3`` at commit ``81f3333``. Against
+These figures were measured by ``make synth JOBS=1 SYNTH_THREADS=3`` at commit ``81f3333``. Against
 commit ``c44942f``, the run adds the erased bit of each channel buffer entry and of the oldest live entry,
 the start of a skipped job at once in the channel framing of ``tdm_ingest``, and the erase by the channel
 entry's erased bit and the flags of a repaired recompute request in the search loader. The run took 12
@@ -494,9 +494,9 @@ The changes of tdm_qr, tdm_llr, tdm_out, tdm_ingest, tdm_lll and tdm_search that
 by synthesis of each unit alone, through its testbench top, with the same script and constraints. ``SYNTH_RUNS`` selects the
 runs, so that ``make synth SYNTH_RUNS=qr`` synthesizes ``tdm_qr_tb_top`` alone and prints the summary of
 ``syn/report.py``. Each unit was also synthesized in the same way at commit ``8c643d9`` as the reference.
-The whole design has not been synthesized since ``81f3333``, and a unit synthesized alone sees its ports
-with the budgets of the constraints, not with the units around it, so these figures do not replace the
-table above.
+A unit synthesized alone sees its ports with the budgets of the constraints, not with the units around
+it, so these figures do not replace those of the whole design, which was synthesized again after these
+changes (section "Run at commit ea7ae26").
 
 The products of tdm_qr are now formed as a sum and a carry word (preprocessing document). Its figures
 come from ``nice make synth SYNTH_RUNS=qr SYNTH_THREADS=2``, and the failing endpoints are counted among
@@ -790,6 +790,147 @@ The same sub-units synthesized alone move by 30 to 100 ps between runs. ``tdm_se
 -93.0 ps before and -97.6 ps after (-13.9 ps and -14.0 ps by the layout estimate, on the ripple adder from
 the symbol to ``rx``), ``tdm_search_centre`` with 2 lanes -72.6 ps and -105.5 ps (1.9 ps and -11.1 ps), and
 ``tdm_search_stage`` at ``LEVEL`` 0 -275.3 ps, from an input port, and -183.2 ps (-17.5 ps and -20.4 ps).
+
+Run at commit ea7ae26
+~~~~~~~~~~~~~~~~~~~~~
+
+The current figures were measured by ``make synth SYNTH_THREADS=6`` at commit ``ea7ae26``, which holds
+every RTL change of the sections above (the carry-save products of tdm_qr, the split error rows and sums of
+tdm_llr, the counts of tdm_out, the job mask of tdm_ingest, the operand copies of the search stages and the
+LLL lanes, and the flush and redo-write changes of tdm_lll). The commits after it change no RTL. The run
+took 17 minutes (1,029 s of synthesis after the lint) on a shared machine, and the results report gives
+2,559 s of processor time and a peak of 9,600 MB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 16 20 16
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Worst setup slack (ps)
+     - Levels on the worst path
+   * - ``tdm_ctl``
+     - 21,610
+     - 3,083.0
+     - 3.2
+     - 26
+   * - ``tdm_ingest``
+     - 30,444
+     - 8,482.8
+     - 87.1
+     - 27
+   * - ``tdm_qr``
+     - 283,586
+     - 39,452.2
+     - -178.3
+     - 28
+   * - ``tdm_lll``
+     - 335,380
+     - 46,091.5
+     - -205.7
+     - 34
+   * - ``tdm_state_buf``
+     - 3,177
+     - 3,819.2
+     - 279.0
+     - 23
+   * - ``tdm_search``
+     - 1,911,946
+     - 376,140.3
+     - -221.2
+     - 31
+   * - ``tdm_llr``
+     - 497,426
+     - 72,313.3
+     - -86.4
+     - 22
+   * - ``tdm_out``
+     - 7,300
+     - 1,121.9
+     - 294.2
+     - 24
+   * - ``tdm_top``
+     - 3,090,958
+     - 550,513.0
+     - -221.2
+     - 31
+
+The worst setup slack rose by 105.2 ps against ``81f3333``, and tdm_ingest and tdm_out now meet the clock
+by static timing. Four units still miss: tdm_search, tdm_lll, tdm_qr and tdm_llr. The layout estimate of
+synthesis misses the clock by 7.7 ps, where it met it with 1.3 ps at ``81f3333``. Its four latest paths
+between registers are the final add of the carry-save words of a QR row (``dot_part`` to ``dot_im``,
+-7.7 ps), which synthesis built as a chain of full adders, a size-reduction lane of tdm_lll (``tgt_ti_re``
+to ``in_re``, -7.4 ps), the adder tree of a search centre (-7.3 ps) and the child count of a search stage
+(``lhs_low`` to ``lhs``, -6.8 ps). The laid-out instances that hold the first two, ``qr_column_row`` and
+``lll_sr_lane``, meet the clock with 150.6 ps and 64.2 ps.
+
+The whole design has 655,274 registers and a total negative slack of -1,030,518 ps. The synthesis lint
+found no latch, no combinational loop and no undriven or multiply driven net, and the netlist holds no
+latch cell. The log reports 78,167 register bits replaced by constants (88,568 at ``81f3333``).
+
+The table below gives the worst static path of each unit and its slack if each cell that drives 12 or more
+loads took 60 ps, as in the section "Failing paths".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 30 10 16
+
+   * - Unit
+     - From
+     - To
+     - Slack (ps)
+     - Buffered (ps)
+   * - ``tdm_ctl``
+     - ``u_log.held_hit``
+     - ``u_log.entry``
+     - 3.2
+     - 184.7
+   * - ``tdm_ingest``
+     - ``u_ch_frame.next_prb``
+     - ``u_ch_frame.job_active``
+     - 87.1
+     - 87.1
+   * - ``tdm_qr``
+     - ``u_root`` ``square``
+     - ``u_root`` ``weighted_part``
+     - -178.3
+     - 40.4
+   * - ``tdm_lll``
+     - ``u_core.u_rot`` lane ``ga_re``
+     - ``u_core.u_rot`` lane ``rp_low``
+     - -205.7
+     - -7.6
+   * - ``tdm_state_buf``
+     - ``u_search.u_fe.u_loader.consumer``
+     - ``copy_word``
+     - 279.0
+     - 354.7
+   * - ``tdm_search``
+     - ``u_centre.sym_q`` (stage 11)
+     - ``u_centre.part_high``
+     - -221.2
+     - -117.5
+   * - ``tdm_llr``
+     - ``u_error`` ``u_im_7`` (lane 1, error row 4)
+     - ``u_error`` ``product_low_8``
+     - -86.4
+     - 270.5
+   * - ``tdm_out``
+     - ``cur_seq``
+     - ``out_record``
+     - 294.2
+     - 294.2
+
+The paths of tdm_qr and tdm_llr meet the clock with their nets buffered, where both missed at ``81f3333``.
+The path of tdm_lll misses by 7.6 ps and that of tdm_search by 117.5 ps with their nets buffered. The worst
+failing groups are the interference products of the search centre (``sym_q`` to ``part_high``, 200
+endpoints, down to -221.2 ps, and ``row_q`` to ``part_low``, -187.1 ps), the enumerator products of the
+search stages (``symbol`` to ``rx_low``, 172 endpoints, -216.8 ps), the rotation lanes of tdm_lll
+(``ga_re``, ``gc`` and ``ga_im`` to ``rp_low`` and ``rp_high``, -205.7 ps to -194.6 ps), the child count of
+the search stages (``layers`` to ``lhs_low``, -195.4 ps), the ``W`` products of the LLL size reduction
+(``mu_w_re`` to ``mp_rr_high`` and ``mp_ri_high``, -183.7 ps and -177.2 ps) and the root of tdm_qr
+(``square`` to ``weighted_part``, -178.3 ps).
 
 Reading the figures
 ~~~~~~~~~~~~~~~~~~~
@@ -1402,5 +1543,58 @@ cells give an unknown value at power-up where the RTL has a value. ``make gate-l
 ``test_zero_clip``, ``test_clipped_components`` and ``test_clip_register_and_gain``. The other six were not
 run. This netlist holds the LLR RTL before the split of the error rows (``6e68804`` to ``6497fc9``). The
 netlists of tdm_qr, tdm_lll and the search pipeline are still those of ``0ef57ba``.
+
+Netlist runs at commit ea7ae26
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The netlist of the run at ``ea7ae26`` (section "Run at commit ea7ae26") was taken by every case of the plain
+testbench and the reset check, with the testbench, case writer and script of ``9f4b54d``, which change no
+RTL. Each run had one simulator thread and a build folder of its own (``BUILD`` and ``GATE_TOP_NETLIST`` on
+the make command line), and two ran side by side on a machine shared with other runs. The cycle counts
+equal those of the RTL build and of the netlist of ``8c643d9``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 12 22 12
+
+   * - Run
+     - Result
+     - Cycles
+     - Build, wall time, speed
+     - Peak memory
+   * - ``make gate-top-sv``
+     - passes, 1,296 of 1,296 beats
+     - 4,562
+     - 29 s, 131 s, 44.7 cycles a second
+     - 6,045 MB
+   * - ``make gate-top-sv GATE_TOP_CASE=layers``
+     - passes, 864 of 864 beats
+     - 6,706
+     - 24 s, 233 s, 32.1 cycles a second
+     - 6,827 MB
+   * - ``make gate-top-sv GATE_TOP_CASE=skip``
+     - passes, 1,728 of 1,728 beats
+     - 6,942
+     - 29 s, 233 s, 34.0 cycles a second
+     - 6,027 MB
+   * - ``make gate-top-sv GATE_TOP_CASE=abort``
+     - passes, 432 of 432 beats
+     - 3,879
+     - 26 s, 112 s, 45.1 cycles a second
+     - 6,051 MB
+   * - ``make gate-top-sv GATE_TOP_CASE=framing``
+     - passes, 720 of 720 beats
+     - 5,074
+     - 24 s, 159 s, 37.6 cycles a second
+     - 6,149 MB
+   * - ``make gate-top-reset``
+     - passes. No control output is unknown on any of the 64 cycles, ``ID`` reads ``0x54444D01`` and
+       ``STATUS`` reads ``0x00000001``
+     - 64 after 8 of reset, then two reads
+     - 30 s in all
+     - 4.1 GB
+
+The same paths as at ``8c643d9`` stay unexercised at gate level: a recompute, a repaired state header, a
+flush of tdm_lll and the loader rule for a repaired PRB of an erased channel entry.
 
 .. include:: layout.rst

@@ -41,25 +41,23 @@ Missed targets and missing features
 -----------------------------------
 
 * Clock: static timing before layout misses 600 MHz at the ASAP7 slow corner in every
-  ``make synth`` run of the whole design. At commit ``81f3333``, which holds the erased state of
-  the channel entries, the start of a skipped job and the search loader changes, the worst setup
-  slack is -326.4 ps, in the update products of the QR rows (``unit_update`` to ``update_part``),
-  and the layout estimate of synthesis meets the clock with 1.3 ps to spare. The run at
-  ``c44942f`` gave -294.5 ps and 26.2 ps, and the worst path moved although the RTL of the QR
-  rows did not change. Six of the eight units miss by static timing: tdm_qr -326.4 ps, tdm_llr
-  -233.9 ps, tdm_search -233.0 ps, tdm_lll -213.3 ps, tdm_out -84.8 ps and tdm_ingest -36.8 ps.
-  tdm_out and tdm_ingest miss on paths whose RTL did not change, from registers of 81 and 70
-  loads. With every cell of 12 or more loads taken as 60 ps, the worst paths of tdm_qr
-  (-136.9 ps) and tdm_llr (-33.7 ps) still miss, so they do not fail by fan-out alone. The
-  laid-out instances that hold these paths (``qr_column_row``, ``llr_error``) meet the clock.
-  The implementation document gives the per-unit figures. The later rule of the search loader
-  that erases a repaired PRB of an erased channel entry without a recompute (two conditions) is
-  not in that run, nor in the netlist tests below.
+  ``make synth`` run of the whole design. At commit ``ea7ae26``, whose RTL is that of the current
+  head, the worst setup slack is -221.2 ps (-326.4 ps at ``81f3333``), in the
+  interference products of the search centre (``sym_q`` to ``part_high``). Four of the eight
+  units miss: tdm_search -221.2 ps, tdm_lll -205.7 ps, tdm_qr -178.3 ps and tdm_llr -86.4 ps.
+  tdm_ingest and tdm_out now meet the clock. With every cell of 12 or more loads taken as 60 ps,
+  the worst paths of tdm_search (-117.5 ps) and tdm_lll (-7.6 ps) still miss, so they do not
+  fail by fan-out alone. The layout estimate of synthesis also misses, by 7.7 ps (it met with
+  1.3 ps at ``81f3333``), on the final add of the carry-save words of a QR row, which synthesis
+  built as a chain of full adders, and by 7.4 ps, 7.3 ps and 6.8 ps on paths of an LLL
+  size-reduction lane, a search centre adder tree and a search child count. The laid-out
+  instances that hold the QR row and the LLL lane meet the clock. The implementation document
+  gives the per-unit figures and the failing groups.
 * Clock, units synthesized alone: the later changes of tdm_qr, tdm_llr, tdm_out, tdm_ingest,
   tdm_lll and tdm_search were measured by synthesis of each unit through its testbench top
   (``make synth SYNTH_RUNS=qr``, ``SYNTH_RUNS=llr``, ``SYNTH_RUNS='out ingest'``,
-  ``SYNTH_RUNS=lll`` and ``make synth-search-parts``), against the same run at ``8c643d9``. The
-  whole design has not been synthesized since ``81f3333``. tdm_out now meets the clock by static
+  ``SYNTH_RUNS=lll`` and ``make synth-search-parts``), against the same run at ``8c643d9``, before
+  the whole design was synthesized again. tdm_out now meets the clock by static
   timing (325.8 ps at ``656eba0``, -26.7 ps before). tdm_qr misses by -82.2 ps at ``334c36e``
   (-210.4 ps before), on 131 of the 2,000 reported endpoints. None of them is a product register.
   They are carry-propagating adds of 35 to 40 bits between registers (the row adds of the
@@ -113,13 +111,16 @@ Missed targets and missing features
   inputs are timed with a minimum input delay of 33 ps against a clock latency of about 180 ps.
   Inside ``tdm_search_stage`` these inputs come from registers on the same clock tree. A lower
   cap (about 60 %) would probably also close, and was not run.
-* Gate level: the whole-design netlist of ``81f3333`` passes both cases of ``test_top_gate.py``
-  through the plain testbench of ``make gate-top-sv``, and every LLR matches the model. It also
-  passes ``make gate-top-reset``. Neither case erases or recomputes a PRB or skips a job, so the
-  changes of the channel buffer, the framing and the search loader are in the netlist but are
-  not exercised there. The netlist runs without timing, and its RAM macros run on the models of
-  the RTL build. ``make gate-top``, which runs the same case through cocotb, has not completed
-  on any netlist, because the simulator needs 19.6 GB to build the netlist with cocotb access.
+* Gate level: the whole-design netlist of ``ea7ae26`` passes the five cases of the plain
+  testbench of ``make gate-top-sv`` (``short``, ``layers``, ``skip``, ``abort`` and ``framing``),
+  and every LLR, record, event count and log entry that the cases check matches the model. It
+  also passes ``make gate-top-reset``. The error cases reach a queued job skipped on both streams,
+  an abort and framing errors through the top's ports alone. No case recomputes a PRB, repairs a
+  state header or flushes tdm_lll, so the recompute path and the loader rule for a repaired PRB
+  of an erased channel entry are in the netlist but not exercised there, and the error cases run
+  no LLL swaps. The netlist runs without timing, and its RAM macros run on the models of the RTL
+  build. ``make gate-top``, which runs the short case through cocotb, has not completed on any
+  netlist, because the simulator needs 19.6 GB to build the netlist with cocotb access.
   The unit netlists of ``make gate-units`` were synthesized from the RTL before the LLR gain
   lanes, the QR column update and the lane modules, and each ran a subset of its cases. The
   netlist of tdm_llr was synthesized again from the RTL of ``8c643d9`` (``make gate-synth-llr``),

@@ -58,13 +58,14 @@ known-issues list gives every miss with its reason.
 | recovery after parity hits on two consecutive state entries, counted together | 1,853 cycles added, and 2,369 with two long recomputes, missed | 2,000 | `make test` (`top_parity_two_entries`, `top_parity_two_entries_heavy`) | `f96ac01` |
 | line and branch coverage of the RTL | 98.6 % and 98.6 %, every cover point hit, every test but the listed ones passing under Verilator | 90 % | `make coverage` | `b8a0f00` |
 | mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved equivalent, none waived) | 30, at most 2 waived | `make mutants` | `b8a0f00` |
-| formal proofs | 15 of 15 pass: 11 unbounded proofs, 2 bounded proofs and 2 cover runs. The two order proofs of the search stage run by induction since `597b81c`, and the whole set has not been run since | every proof passes | `make formal` | `b8a0f00` |
-| clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -326.4 ps by static timing, met with 1.3 ps to spare by the layout estimate of synthesis | 1.667 ns | `make synth` | `81f3333` |
+| formal proofs | 15 of 15 pass: 11 unbounded proofs, 2 bounded proofs and 2 cover runs. The two order proofs of the search stage run by induction since `597b81c` | every proof passes | `make formal` | `bd0c991` |
+| clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -221.2 ps by static timing (tdm_search, tdm_lll, tdm_qr and tdm_llr miss), and by 7.7 ps by the layout estimate of synthesis | 1.667 ns | `make synth` | `ea7ae26` |
 | layout of the 30 unit, sub-unit, lane, row and part instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 22.2 ps and worst hold slack 11.8 ps (both `qr_column_tree`), every routed netlist proved equal to its RTL. 9 instances at `981ae34` (layout script of `9de89fd`). `qr_column_row`, `qr_column_tree`, `qr_load`, `qr_noise` and `qr_scale` from the RTL of `334c36e`, `llr_error` and `llr_sum` from that of `6497fc9`, `llr_metric` at `7eeb6b7`, `out` and `ingest` from the RTL of `656eba0`, `search_expand`, `search_centre`, `lll_sr_lane`, `lll_rot_lane`, `lll_sr` and `lll_rot` from that of `9537bb6`, `search_rotate` at `3eaca7a`, `llr_soft` at `79e3546`, `llr_bank` at `c6c9b87`, `search_select` at `16589d1` and `search_gather` at `46993a5` | no negative slack, 0, 0, proved | `make pnr-<unit>` for each instance, then `make pnr-report` | as listed |
 | synthesized unit netlists of `tdm_out`, `tdm_ctl`, `tdm_ingest`, `tdm_state_buf`: unit test, and reset from unknown values | pass: 8, 11, 2 and 5 cases, every control output known after reset. The netlists of `tdm_out` and `tdm_ingest` at `656eba0` pass the same checks (`make pnr-gate-out`, `make pnr-gate-ingest`) | pass | `make pnr-gate` | `981ae34` |
 | synthesized unit netlists of `tdm_qr`, `tdm_lll`, `tdm_llr` and the search pipeline: a subset of each unit test | pass. The `tdm_llr` netlist of the RTL of `8c643d9`, before the split of its error rows, passes 8 of its 14 cases, and the other 6 were not run (`make gate-synth-llr`, `make gate-llr`) | pass | `make gate-units` | `e5ede73` (RTL of `0ef57ba`) |
-| whole-design netlist: reset from unknown values | every control output known, `ID` and `STATUS` read correctly | pass | `make gate-top-reset` | `81f3333` |
-| whole-design netlist: short top-level test against the model, plain testbench | pass: 4,562 cycles, all 1,296 LLR beats, the completion record and the idle status equal to the model, 130 s (38 s build) at 49.6 cycles a second, 6.0 GB. The case of 2, 5 and 8 layers passes too (6,706 cycles, 864 beats) | pass within 2 hours | `make gate-top-sv` (default and `GATE_TOP_CASE=layers`) | `81f3333` |
+| whole-design netlist: reset from unknown values | every control output known, `ID` and `STATUS` read correctly | pass | `make gate-top-reset` | `ea7ae26` |
+| whole-design netlist: short top-level test against the model, plain testbench | pass: 4,562 cycles, all 1,296 LLR beats, the completion record and the idle status equal to the model, 131 s (29 s build) at 44.7 cycles a second, 6.0 GB. The case of 2, 5 and 8 layers passes too (6,706 cycles, 864 beats, 233 s, 6.8 GB) | pass within 2 hours | `make gate-top-sv` (default and `GATE_TOP_CASE=layers`) | `ea7ae26` |
+| whole-design netlist: a queued job of 10 PRBs skipped on both streams, an abort through `CONTROL`, framing errors on both streams, each followed by a clean job | pass: every LLR beat, record, event count and log entry checked equals the model. 6,942, 3,879 and 5,074 cycles, 1,728, 432 and 720 beats, 233, 112 and 159 s, at most 6.1 GB | pass | `make gate-top-sv GATE_TOP_CASE=skip`, `abort`, `framing` | `ea7ae26` |
 | whole-design netlist: the same test through cocotb | not completed: the simulator needs 19.6 GB to build the netlist with cocotb access | pass within 2 hours | `make gate-top` | `f0ed718` |
 
 The design is laid out unit by unit, because at 3 million cells it is far past the 40,000 cells
@@ -86,13 +87,12 @@ commit it was laid out from and the logic that follows each unregistered output.
 | `tdm_llr` | `tdm_llr_map`, `tdm_llr_error`, `tdm_llr_sum`, `tdm_llr_energy` (the rows and sums of an LLR lane), `tdm_llr_gain` (a gain lane of the soft output), `tdm_llr_metric` and `tdm_llr_soft` with stand-ins for their rows and lanes (the soft output at 32 of its 64 bit slots), and `tdm_llr_bank` | two LLR lanes of about 170,000 cells each, and the soft output |
 
 Release 1.0 is not marked. Every feature is built and tested at the top level, no data
-corruption or hang is known, and the whole-design netlist passes a top-level test against the
-model. The release is held back by the clock, because static timing of the whole design before
-layout still fails paths in six units at `81f3333` (the laid-out instances meet it), and tdm_qr,
-tdm_llr, tdm_ingest, tdm_lll and tdm_search still fail it when synthesized alone at the later
-RTL. It is also held back by the recovery from parity hits on two consecutive state entries,
-which adds 2,369 cycles against 2,000 when both PRBs need long recomputes (1,853 in
-`top_parity_two_entries`). Misses and open items are listed in
+corruption or hang is known, and the whole-design netlist passes a top-level test and three error
+cases against the model. The release is held back by the clock, because static timing of the whole
+design before layout still fails paths in tdm_search, tdm_lll, tdm_qr and tdm_llr at `ea7ae26`
+(the laid-out instances meet it). It is also held back by the recovery from parity hits on two
+consecutive state entries, which adds 2,369 cycles against 2,000 when both PRBs need long
+recomputes (1,853 in `top_parity_two_entries`). Misses and open items are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Building and testing
