@@ -335,7 +335,7 @@ values that differ from the platform's defaults are:
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
      - the fakeram macros have no layout in the platform
-   * - hold buffers (``-max_buffer_percent`` of the timing repair)
+   * - cap on the buffers of the timing repair
      - 20 % of the cells, 100 % for ``search_gather``
      - room for the hold buffers that the 4,233 inputs of ``search_gather`` need (``PNR_HOLD_BUFFERS`` of
        ``syn/pnr.mk``, set through a hook of the platform because the flow scripts have no variable for it)
