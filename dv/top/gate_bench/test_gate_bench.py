@@ -20,9 +20,11 @@ ERROR_CASES = ["skip", "abort", "framing"]
 RTL_FAULTS = {
     "skip": ("rtl/ingest/tdm_ingest_frame.sv",
              "            last_prb_next = head_last;\n            next_prb_next = head_job.first_prb;\n"
-             "            first_pending_next = 1'b0;",
-             "            last_prb_next = head_job.first_prb + PRB_W'(7);\n"
-             "            next_prb_next = head_job.first_prb;\n            first_pending_next = 1'b0;"),
+             "            first_pending_next = (beat_tag == head_job.tag);",
+             "            last_prb_next = (beat_tag == head_job.tag) ? head_last\n"
+             "                                                       : head_job.first_prb + PRB_W'(7);\n"
+             "            next_prb_next = head_job.first_prb;\n"
+             "            first_pending_next = (beat_tag == head_job.tag);"),
     "abort": ("rtl/out/tdm_out.sv",
               "m_axis_llr_tdata <= cur_aborted ? '0 : cur_bytes[BEAT_BYTES*cur_beat +: BEAT_BYTES];",
               "m_axis_llr_tdata <= cur_bytes[BEAT_BYTES*cur_beat +: BEAT_BYTES];"),
