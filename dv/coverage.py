@@ -47,6 +47,14 @@ VERILATOR_OPTIONS = [
 # function that takes GCC over 15 minutes at -O1 and half a minute at -O0.
 MAKE_OPTIONS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
+# The models that hold tdm_qr have files of about 15 MB of C++, each of which takes the compiler about
+# 7.5 GB, and eight of them at once run the machine out of memory. A wrapper of the compiler holds every
+# such file to a number of slots that the free memory allows, and leaves the smaller files to the job
+# server alone.
+COMPILE_WRAPPER = ROOT / "dv/coverage_compile.py"
+LARGE_COMPILE_GB = 8
+MEMORY_RESERVE_GB = 4
+
 print_lock = threading.Lock()
 children = set()
 
@@ -268,6 +276,15 @@ class Runtime:
             os.utime(objects / f"{name}.o")
 
 
+def compile_slots():
+    """Large compiles that fit in the memory available now, at least one."""
+    for line in Path("/proc/meminfo").read_text().splitlines():
+        if line.startswith("MemAvailable:"):
+            available = int(line.split()[1]) / (1024 * 1024)
+            return max(1, int((available - MEMORY_RESERVE_GB) // LARGE_COMPILE_GB)), available
+    raise RuntimeError("no MemAvailable line in /proc/meminfo")
+
+
 def build_model(build, control, jobserver, runtime):
     start = time.monotonic()
     build.folder.mkdir(parents=True, exist_ok=True)
@@ -290,6 +307,7 @@ def build_model(build, control, jobserver, runtime):
         runtime.install(objects)
     environment = dict(os.environ, MAKEFLAGS=jobserver.flags())
     command = ["make", "-C", str(objects), "-f", "Vtop.mk"] + MAKE_OPTIONS
+    command.append(f"CXX={sys.executable} {COMPILE_WRAPPER} c++")
     if run_logged(command, log, environment) != 0 or not build.binary.exists():
         build.error = f"the C++ model did not compile: {first_error(log)}"
     if donor:
@@ -470,6 +488,12 @@ def main():
     known = run_tests.load_known_failures()
     verilator_known = run_tests.load_known_failures(run_tests.VERILATOR_SECTION)
     jobserver = JobServer(arguments.jobs)
+    slots, available = compile_slots()
+    slot_folder = build_root / "compile_slots"
+    slot_folder.mkdir(exist_ok=True)
+    os.environ["TDM_COMPILE_SLOTS"] = str(slots)
+    os.environ["TDM_COMPILE_SLOT_DIR"] = str(slot_folder)
+    say(f"coverage: {slots} large compiles at a time, {available:.1f} GB of memory available")
     runtime = Runtime()
     runs = []
     failed_builds = []
