@@ -77,6 +77,14 @@ evaluation code is compiled with ``-O1``, which takes about half the time of Ver
 set-up code runs once and is compiled with ``-O0``, because the coverage set-up is one function of about
 20,000 lines that GCC takes over 15 minutes to optimize.
 
+The models that hold tdm_qr (``tdm_qr_tb_top``, ``tdm_recompute_tb_top`` and the top) also have three
+files of about 15 MB of C++ each, mostly the change detection of the carry-save product trees, and GCC
+takes about 7 GB to compile one of them. With eight such compiles at once the machine runs out of
+memory, and the compiler is killed. The runner therefore compiles through ``dv/coverage_compile.py``,
+which lets a source file of more than 4 MB compile only while it holds one of a number of slots, one per
+8 GB of the memory that is available at the start beyond 4 GB (2 slots on a machine of 24 GB). Smaller
+files compile under the job server alone. The runner prints the slot count at the start.
+
 Exclusions
 ----------
 

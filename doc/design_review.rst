@@ -640,7 +640,8 @@ was synthesized alone before and after the change, and the parts without a layou
 T-1 to T-12 give each finding, its fix and what was run. The whole design was then synthesized from the
 changed RTL at ``ea7ae26`` (implementation document, section "Run at commit ea7ae26"), where the worst
 setup slack rose from -326.4 ps to -221.2 ps and tdm_ingest and tdm_out meet the clock. Row T-13 covers
-the gate-level cases of the whole design.
+the gate-level cases of the whole design, and rows T-14 and T-15 two faults that the checks of the
+changed design found in the coverage runner and the gate bench.
 
 .. list-table::
    :header-rows: 1
@@ -798,3 +799,21 @@ the gate-level cases of the whole design.
        ``make gate-top`` was not run
      - ``top_gate_bench``, ``make gate-top-sv`` (``GATE_TOP_CASE`` ``skip``, ``abort``,
        ``framing``, ``layers`` and the default), ``make gate-top-reset``
+   * - T-14
+     - after the carry-save products of tdm_qr, the coverage build of the models that hold tdm_qr
+       has files of about 15 MB of C++ that each take GCC about 7 GB, and ``make coverage`` ran
+       the machine out of memory, so the compiler was killed and the check failed
+     - high
+     - the coverage runner compiles a file of more than 4 MB only in one of the slots that the
+       free memory allows (coverage document, section "Running it"). The change detection of the
+       product trees, which makes these files large, stays. Keeping each tree level in a variable
+       of its own removed it, but gave straight-line code that took GCC over 10 GB a file, so
+       that change was not kept
+     - ``make coverage``
+   * - T-15
+     - the gate bench planted its fault of a skipped job in the lines of the channel framing
+       that the start of the head job had before its two branches were merged, so the planted
+       fault no longer applied and ``top_gate_bench`` failed
+     - low
+     - the fault is planted in the merged branch, for a later job's tag only
+     - ``top_gate_bench`` (``test_rtl_fault_fails[skip]``)
