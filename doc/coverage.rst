@@ -257,6 +257,11 @@ imply. Both changes leave the output of the main simulator unchanged.
      - 4,333 of 4,392 (98.7%)
      - 5,108 of 5,179 (98.6%)
 
+``make coverage`` at commit ``47160f0``, from a clean clone, over 105 registered simulator tests of which
+104 added their data (the listed failing test adds none), gave 4,582 of 4,660 lines (98.3%) and 5,410 of
+5,501 branches (98.3%), with every cover point hit. It ran with 2 large compiles at a time and took 42
+minutes on a machine of 8 cores with no other load, 21 minutes of which went to the compile of the top model.
+
 ``make coverage`` in the continuous-integration run at commit ``b8a0f00``, over 100 registered
 simulator tests of which 99 added their data (the listed failing test adds none), gave 4,579 of
 4,644 lines (98.6%) and 5,392 of 5,469 branches (98.6%), with every cover point hit. Its

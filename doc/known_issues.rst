@@ -163,7 +163,7 @@ Weaknesses found by review or probes
   live channel entry, which never belongs to an ended job in the block. The front-end unit
   tests, which drive ``ended`` directly, reach the pop of a clean header of an ended job
   (``search_fe.test_ended_job``). No test reaches the request at once for a repaired header of
-  an ended job or the pop that follows it, and ``make coverage`` at ``b8a0f00`` lists those
+  an ended job or the pop that follows it, and ``make coverage`` at ``47160f0`` lists those
   lines of the search loader as not covered.
 * The synthesis log of ``make synth`` at ``81f3333`` reports 88,568 register bits replaced by
   constants, each a register that no reset sets and that synthesis took to power up with its
