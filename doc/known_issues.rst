@@ -165,10 +165,10 @@ Weaknesses found by review or probes
   (``search_fe.test_ended_job``). No test reaches the request at once for a repaired header of
   an ended job or the pop that follows it, and ``make coverage`` at ``47160f0`` lists those
   lines of the search loader as not covered.
-* The synthesis log of ``make synth`` at ``81f3333`` reports 88,568 register bits replaced by
-  constants, each a register that no reset sets and that synthesis took to power up with its
-  constant value. The registers were not listed or checked one by one. Both netlist tests and
-  the reset check of that netlist pass.
+* The synthesis log of ``make synth`` at ``ea7ae26`` reports 78,167 register bits replaced by
+  constants (88,568 at ``81f3333``), each a register that no reset sets and that synthesis took
+  to power up with its constant value. The registers were not listed or checked one by one. The
+  five netlist cases and the reset check of that netlist pass.
 * The ingest bench returns channel entries at once or only after each PRB's REs have left,
   not by the loader's own rule, so a deadlock that needs the loader's timing would show only in
   the top-level tests of a skipped job.
