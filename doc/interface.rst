@@ -176,8 +176,12 @@ stream accepts. The checks on a PRB are:
 
 When a check fails, the stream logs a framing event (channel or RE class) and discards
 beats up to the next beat with ``sop`` high. The PRB in which the error was found is
-erased. When the failing check is the PRB number of a ``sop`` beat, that beat itself is
-the next ``sop`` beat. The PRB at the ``sop`` beat is then taken by its received number:
+erased. A beat without ``sop`` where the first beat of a PRB is expected is discarded
+with the beats after it up to the next ``sop`` beat. It raises one event, and no PRB is
+erased for it. A ``sop`` beat inside a PRB ends the open PRB, which is erased, and is
+then checked as the first beat of the next PRB, with one event for the beat. When the
+failing check is the PRB number of a ``sop`` beat, that beat itself is the next ``sop``
+beat. The PRB at the ``sop`` beat is then taken by its received number:
 
 * a number within the job's remaining range is accepted, and every expected PRB before
   it is erased as missing;
@@ -200,16 +204,23 @@ list. A start-of-job beat is handled as follows:
   ``sop`` beat and stays in the current job. Where a job is expected, the beat is
   discarded;
 * when no job is queued, it is discarded without an event. The RE stream waits instead
-  while its list is empty and a job is queued.
+  while its list is empty and a job is queued. Outside the discarding that follows an
+  abort, the beats after it are checked as usual, so the rest of its PRB raises one
+  framing event and is drained.
+
+A start-of-job beat that ends an open job before its last PRB, or that skips jobs ahead
+of the tagged one, raises one framing event on its stream.
 
 A ``sop`` beat with ``soj`` low where the stream expects a start-of-job beat is a framing
 error and is discarded. Tags must be unique among the jobs that are queued or running,
 and a push that repeats such a tag is rejected.
 
 Erasure of a PRB on the channel stream erases its 144 REs. Erasure on the RE stream
-erases the REs of that PRB only. An erased PRB still passes every unit, so PRB order is
-never lost. Because the RE stream releases a PRB only after its last beat has passed the
-checks, an RE never leaves before a framing error in its own PRB is known.
+erases the REs of that PRB only. They carry ``tuser`` bit 1 without bit 8, and the PRB
+counts neither in ``ERASED_PRBS`` nor as a ``PRB_ERASED`` event. An erased PRB still
+passes every unit, so PRB order is never lost. Because the RE stream releases a PRB only
+after its last beat has passed the checks, an RE never leaves before a framing error in
+its own PRB is known.
 
 Output stream
 -------------
@@ -221,10 +232,10 @@ by bit index ``b0`` first, as in the numerics document. ``tkeep`` is all ones on
 beat except the RE's last, where it marks the ``B - 16 * (beats - 1)`` valid low bytes.
 Bytes that ``tkeep`` does not mark are zero.
 
-An LLR is an 8-bit signed byte. A positive value favours bit value 0. The magnitude is
-never 0 for an RE that is not erased, and never exceeds the LLR clip register. An erased
-RE has the same beat count and ``tkeep`` as any other RE of its job, and every byte is
-zero.
+An LLR is an 8-bit signed byte. A positive value favours bit value 0. The magnitude never
+exceeds ``LLR_CLIP``, and it is never 0 for an RE that is not erased, unless ``LLR_CLIP``
+is 0, when every byte is 0. An erased RE has the same beat count and ``tkeep`` as any
+other RE of its job, and every byte is zero.
 
 ``tlast`` is high on the last beat of the last RE of every PRB. After an abort, a PRB may
 be cut short, and ``tlast`` is then high on the last RE that leaves for that PRB.
@@ -551,7 +562,9 @@ Settings
 ``WATCHDOG``, ``RE_INTERVAL``, ``WATERMARK``, ``TIGHT_SHIFT`` and ``LLR_CLIP`` reach every
 unit two cycles after the write. The units read them while they work on a job, so you
 should change them only while ``STATUS.IDLE`` is 1. A change during a job takes effect at
-a point in the job that is not defined. The numerics document gives their arithmetic.
+a point in the job that is not defined, and an RE in flight at that point can use the old
+value in some of its steps and LLRs and the new value in the others. The numerics
+document gives their arithmetic.
 
 Descriptor and push
 ~~~~~~~~~~~~~~~~~~~
@@ -833,6 +846,10 @@ keeps the details of the first 16 unread reports.
 ``RING_LOST`` cannot happen while the units keep the job rules. It is there to make such
 a fault visible.
 
+tdm_search reports ``WATCHDOG`` at most once a cycle, however many stages stop enumerating
+an RE in that cycle, so ``EVENT_COUNT[8]`` can be lower than the number of REs flagged
+watchdog.
+
 In every cycle, each source that reports events writes one log entry, which holds every
 class that the source reported in that cycle. Entries of one cycle are written in source
 order. When the log is full, further entries are dropped and ``LOG_STATUS.OVERFLOW`` is
@@ -1012,7 +1029,7 @@ After the abort:
 * each ended job gets one completion record, with status ABORTED unless every one of its
   REs kept its LLRs under the rule above;
 * with ``FLUSH``, each removed job gets an ABORTED record with zero counts at once, in
-  queue order, in the cycle after the write;
+  queue order, in the cycle in which the write takes effect;
 * without ``FLUSH``, queued jobs stay queued and start normally on their start-of-job
   beats.
 
