@@ -378,7 +378,8 @@ Top-level tests
      - two long recomputes one after the other
      - R-11, T-8
    * - throughput run
-     - the full 273-PRB 8x8 64QAM job at 23 dB with the operating C, no pauses
+     - the full 273-PRB 8x8 64QAM job at 23 dB under the conditions given in "Measured
+       figures"
      - cycles per vector, preprocessing cycles per PRB, no tightened RE
      - DR-02, DR-12
 
@@ -395,9 +396,16 @@ above 2,000 cycles.
 Measured figures
 ----------------
 
-``make throughput`` (273 PRBs of 8x8 64QAM at 23 dB, ``C`` = 4.0, ``M`` = 8, LLL and
-adaptive expansion on) checked all 39,312 REs bit-exact at commit ``a386e0f`` and gave the
-following figures.
+``make throughput`` runs one job of 273 PRBs of 8x8 64QAM at 23 dB with delta 0.75, swap
+cap 255, ``M`` = 8, ``C`` = 4.0, LLL and adaptive expansion on, and channels and noise as in
+the model document, section "Stimulus". Both input streams send without pauses, the channel
+stream is free to run ahead of the RE stream as far as the buffers allow, and the output is
+never stalled. The figures hold under these conditions only. The descriptor allows delta up
+to 0.99, where the block takes more cycles, and an upstream that sends each PRB's channel
+only after the REs of the PRB before it also gets a lower rate.
+
+The run checked all 39,312 REs bit-exact at commit ``a386e0f`` and gave the following
+figures.
 
 .. list-table::
    :header-rows: 1

@@ -43,7 +43,7 @@ known-issues list gives every miss with its reason.
 
 | target | figure | limit | measured by | commit |
 |---|---|---|---|---|
-| cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB | 5.785, all 39,312 REs bit-exact | at most 6.0 | `make throughput` | `d7785c4` |
+| cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB with delta 0.75, swap cap 255, `M` 8, `C` 4.0, LLL and adaptive expansion on, channels and noise as in the model document's section "Stimulus", both input streams sending without pauses (the channel stream free to run ahead of the RE stream as far as the buffers allow) and the output never stalled. The figure holds under these conditions only, because a delta up to 0.99 takes more cycles and an upstream that sends each PRB's channel only after the REs of the PRB before it gets a lower rate | 5.785, all 39,312 REs bit-exact | at most 6.0 | `make throughput` | `d7785c4` |
 | preprocessing cycles per PRB, same run | 664.8 | at most 800 | `make throughput` | `d7785c4` |
 | tightened REs, same run | 0 | 0 | `make throughput` | `d7785c4` |
 | RTL LLRs against the bit-true model | bit-exact on every test | bit-exact | `make test` | `35a79b1` |
