@@ -54,9 +54,11 @@ Reset
 While ``rst_n`` is low, every ready output (``s_axis_ch_tready``, ``s_axis_re_tready``,
 ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``) is low and every valid output
 (``m_axis_llr_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid``) is low, so no port accepts
-or offers a transfer while the logic behind it is in reset. ``irq`` and ``m_axis_llr_tlast`` are
-low. Reset clears the job queue, the status ring, the error log, every counter and every piece of
-work in flight. Registers return to the reset values of the register map.
+or offers a transfer while the logic behind it is in reset. ``irq`` and
+``m_axis_llr_tlast`` are low in every cycle in which ``rst_n`` is low, including a cycle
+in which ``rst_n`` falls between two clock edges. Reset clears the job queue, the status
+ring, the error log, every counter and every piece of work in flight. Registers return to
+the reset values of the register map.
 
 In the first cycle after ``rst_n`` rises, every port may take a transfer. The block then
 behaves exactly as after power-up. Memory contents are not cleared, and nothing reads a
@@ -74,11 +76,13 @@ sends the job's data on both input streams. A job covers PRBs ``first_prb`` to
 ``first_prb + prb_count - 1``. Each stream carries those PRBs in increasing order, and the
 first beat of the job's first PRB has the start-of-job flag and the job's tag.
 
-The block keeps at most 16 jobs between a push and the read of its completion record.
-Jobs are processed strictly in push order. The channel stream starts the oldest queued
-job when a start-of-job beat carries its tag. The RE stream follows the channel stream
-through a list of up to 8 started jobs, so it may still be in job A while the channel
-stream is already in job B.
+The block keeps at most 16 jobs between a push and the read of its completion record. Jobs
+are processed strictly in push order. The channel stream starts the oldest queued job when
+a start-of-job beat carries its tag. The job counts as started in the cycle in which the
+channel port takes (``tvalid`` and ``tready`` high) that beat, or the start-of-job beat of
+a later queued job that skips it (see "Framing errors"). The RE stream follows the channel
+stream through a list of up to 8 started jobs, so it may still be in job A while the
+channel stream is already in job B.
 
 Every RE of a job leaves the block exactly once, in order, either with its LLRs or
 erased. When the last RE of a job has left, a completion record is written to the status
@@ -546,10 +550,10 @@ Register map
      - no job is queued or running, and no unit holds work
    * - 8:4
      - ``QUEUED``
-     - jobs pushed and not yet started on the channel stream, 0 to 16
+     - jobs pushed and not yet taken from the queue by tdm_ingest, 0 to 16
    * - 16:12
      - ``RUNNING``
-     - jobs started whose completion record is not yet written, 0 to 16
+     - jobs taken from the queue whose completion record is not yet written, 0 to 16
    * - 24:20
      - ``RECORDS``
      - unread completion records in the status ring, 0 to 16
@@ -699,9 +703,9 @@ The checks and their codes follow. When several fail, the lowest code is reporte
      - a queued or running job has the same tag
 
 The counts, and the sequence numbers and tags of queued and running jobs, are those of the
-cycle in which the push takes effect. A job that tdm_ingest starts in that cycle still
-counts as queued, and a completion record written in that cycle does not yet free its
-job's tag or sequence number.
+cycle in which the push takes effect. A job that tdm_ingest takes from the queue in that
+cycle still counts as queued, and a completion record written in that cycle does not yet
+free its job's tag or sequence number.
 
 Every accepted push gets a 4-bit sequence number, the count of accepted pushes since reset
 modulo 16. It travels with the job through the block. A sequence number stays in use from
@@ -785,7 +789,7 @@ taken from the output stream. The status is:
   PRB was rank deficient, capped, recomputed or erased;
 * OK otherwise.
 
-Clipping alone does not flag a job. A job removed from the queue by a flush gets an
+Clipping alone does not flag a job. A job that an abort removes from the queue gets an
 ABORTED record with every count zero.
 
 Error log and event counters
@@ -848,7 +852,9 @@ a fault visible.
 
 tdm_search reports ``WATCHDOG`` at most once a cycle, however many stages stop enumerating
 an RE in that cycle, so ``EVENT_COUNT[8]`` can be lower than the number of REs flagged
-watchdog.
+watchdog. Its log entry names the job tag and PRB of the RE whose stage stopped
+enumerating it. When several stages stop in the same cycle, the entry names the RE
+nearest the output, which is the oldest of them.
 
 In every cycle, each source that reports events writes one log entry, which holds every
 class that the source reported in that cycle. Entries of one cycle are written in source
@@ -993,10 +999,10 @@ result. The two results differ, and the REs of the PRB would otherwise mix them.
 Abort
 -----
 
-A write to ``CONTROL`` with bit 0 (``ABORT``) set ends every running job, that is, every
-job that tdm_ingest has started on the channel stream and whose completion record is not
-yet written. With bit 1 (``FLUSH``) set as well, every queued job is removed too. A write
-with ``ABORT`` low has no effect.
+A write to ``CONTROL`` with bit 0 (``ABORT``) set ends every job that was started on the
+channel stream (see "Jobs") before the cycle in which the write takes effect and whose
+completion record is not yet written. With bit 1 (``FLUSH``) set as well, every job that
+is still queued is removed too. A write with ``ABORT`` low has no effect.
 
 .. list-table::
    :header-rows: 1
@@ -1006,7 +1012,7 @@ with ``ABORT`` low has no effect.
      - meaning
    * - 0
      - ``ABORT``
-     - end every running job
+     - end every started job
    * - 1
      - ``FLUSH``
      - with ``ABORT``, also remove every queued job
@@ -1020,24 +1026,46 @@ other writes. The output then follows one rule:
   high for the abort write. An RE whose first beat was valid in that cycle leaves with
   its LLRs, however long ``m_axis_llr_tready`` stays low.
 
+The abort adds only bits 1 and 12 to ``tuser``. Bits 5 to 8 are the same on every RE of a
+PRB that leaves, including the REs that the abort erases.
+
+Every beat that either stream took before the cycle in which the write takes effect, and
+that the block had not yet acted on, is discarded at the abort. No beat taken before that
+cycle starts a job or feeds a PRB after the abort. A beat taken in that cycle or later is
+handled by the rules below. A job that was started before that cycle, but that the block
+had not yet taken from its queue, is removed from the queue in that cycle like the jobs
+that ``FLUSH`` removes, and ``STATUS`` can count it as queued until then.
+
 After the abort:
 
 * each input stream discards beats until a start-of-job beat that carries the tag of a
-  job that it has not started yet;
+  job that it may start. On the channel stream this is the queue head or a later
+  queued job. On the RE stream it is a job that the channel stream has started after the
+  abort, or a later one in its list, and the RE stream waits while its list is empty and
+  a job is queued. A later job's tag is handled by the later-job rule of "Framing
+  errors", so every job ahead of it completes with all its PRBs erased, with one framing
+  event on that stream;
 * every RE of an ended job that was already accepted leaves the output stream once;
 * a PRB cut by the abort leaves short, with ``tlast`` on its last RE;
 * each ended job gets one completion record, with status ABORTED unless every one of its
   REs kept its LLRs under the rule above;
-* with ``FLUSH``, each removed job gets an ABORTED record with zero counts at once, in
-  queue order, in the cycle in which the write takes effect;
-* without ``FLUSH``, queued jobs stay queued and start normally on their start-of-job
-  beats.
+* each job removed from the queue gets an ABORTED record with zero counts at once, in
+  queue order, in the cycle in which the write takes effect. Such a record can be written
+  before the records of jobs that started earlier, so the order of the ABORTED records
+  of ended jobs is not defined, and a testbench must match them by tag;
+* without ``FLUSH``, the jobs that were not started stay queued and start normally on
+  their start-of-job beats.
 
 An abort also logs an ``ABORT`` event from source 0, with ``REASON`` 1 when it flushes.
 ``STATUS.IDLE`` returns to 1 once the REs of the ended jobs have left, their records are
-written and no job is queued. After the abort, you must restart each input stream with
-the start-of-job beat of a queued job. A job pushed after the abort is processed
-normally.
+written and no job is queued.
+
+After the abort, you must restart each input stream with the start-of-job beat of a job
+that is still queued. This is a job whose start-of-job beat the channel port had not taken
+before the write took effect, and that no start-of-job beat of a later job taken before
+then had skipped. Every RE-stream beat taken before the write took effect is discarded,
+including a start-of-job beat of a job that is still queued, so you must send that beat
+again. A job pushed after the abort is processed normally.
 
 The recovery time of the specification, from an abort write or a rejected push to
 ``STATUS.IDLE``, is measured with no other job queued. A queued job keeps
@@ -1060,9 +1088,9 @@ The table gives the outcome wherever two requests meet on one register or resour
      - the second is taken after the B of the first, and they take effect in that order
    * - a read and a write of one register in the same cycle
      - the read returns the value from before the write
-   * - a push while tdm_ingest starts a job
-     - the push is checked against the counts from before the start, so the start does
-       not make room for it
+   * - a push while tdm_ingest takes a job from the queue
+     - the push is checked against the counts from before, so the job taken does not make
+       room for it
    * - a push while a completion record arrives
      - the push is checked against the jobs from before the record, so the record does not
        free a tag or a sequence number for it
@@ -1071,7 +1099,7 @@ The table gives the outcome wherever two requests meet on one register or resour
        removed by it. A push written after the abort is a normal push
    * - an abort while a completion record arrives
      - the record is written, and its job is not ended
-   * - an abort with flush while a completion record arrives
+   * - an abort that removes queued jobs while a completion record arrives
      - the arriving record is written first, then the ABORTED records of the removed jobs
    * - a W1C write and an event that sets the same bit
      - the bit stays set
@@ -1091,6 +1119,6 @@ The table gives the outcome wherever two requests meet on one register or resour
    * - a write to ``LOG_STATUS.OVERFLOW`` while an entry is dropped
      - the bit stays set
    * - a start of a job on the channel stream while an abort takes effect
-     - the queue offers no job in the cycle in which the ``CONTROL`` write takes effect
-       and in the cycle after it, so the start waits for the abort and then follows its
-       rules
+     - a job whose start-of-job beat the channel port took before the cycle in which the
+       ``CONTROL`` write takes effect was started, and the abort ends it. A start-of-job
+       beat taken in that cycle or later is handled by the rules after the abort
