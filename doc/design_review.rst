@@ -817,3 +817,127 @@ changed design found in the coverage runner and the gate bench.
      - low
      - the fault is planted in the merged branch, for a later job's tag only
      - ``top_gate_bench`` (``test_rtl_fault_fails[skip]``)
+
+Review of the abort by port transfers
+-------------------------------------
+
+An abort now ends every job whose start-of-job beat the channel port took before the cycle in
+which the ``CONTROL`` write takes effect (interface document, sections "Jobs" and "Abort"). In that
+cycle tdm_ingest counts the queue entries that its held start-of-job beats cover, tdm_ctl removes
+that many jobs from the head of its queue with ABORTED records, and both input buffers drop what
+they hold. The change was reviewed against the requirements and the interface, architecture and
+ingest documents alone. The cases worked through were a held start-of-job beat of the head and of
+a later job, two held beats, a skip in progress, a full started-job list, a full queue, a full
+status ring, aborts with and without ``FLUSH``, a second abort during the clean-up of the first, an
+abort in the cycle of a pop and of a completion record, and the restart of both streams. A push or
+a ``REC_POP`` cannot meet an abort, because all three are writes. The budgets hold. At most three
+start-of-job beats are held on the channel stream, the count runs from 0 to 16, and at most 16
+records are written in the abort cycle, for which the ring reservation always has room. The
+removed jobs hold no work, so the recovery time does not change. Rows AP-1 to AP-7 are the faults
+shown. No fix is decided yet, and every test named is to be added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - AP-1
+     - the units see the abort one cycle after the write takes effect, and the queue is no longer
+       closed in the abort cycle. With the queue ``[A, B]`` and the start-of-job beat of A held at
+       the start of that cycle, the count is 1, and the channel framing, which does not see the
+       abort yet, takes the beat and pops A in the same cycle. If both act, B is removed with an
+       ABORTED record although it was not started. If only the removal acts, A is also in the
+       started-job list and gets a second record, for which the ring has no slot. At the end of a
+       skip (queue ``[B, C, D]``, beat of C kept) the pop of B and a count of 2 remove D. When the
+       buffers drop one cycle late, a start-of-job beat taken in the abort cycle is lost, and its
+       job does not start
+     - high
+     - open. tdm_ingest and the queue act on the write in the cycle in which it takes effect. The
+       queue offers no job in that cycle and the framing blocks take no beat in it, so the count,
+       the drop and the removal see one state. The interface table gets a row for an abort that
+       meets the take of a job from the queue
+     - ``ingest_abort.test_abort_meets_pop``, ``top_abort_pop_cycle`` with the write moved from 3
+       cycles before to 3 cycles after the pop, for a plain start and for the last pop of a skip
+       (to be added)
+   * - AP-2
+     - the count takes the beats of both input buffers. With the queue ``[A, B]``, the RE port
+       takes the start-of-job beat of A before the channel port has taken that of A, and the RE
+       framing waits on it because its list is empty. An abort without ``FLUSH`` removes A with a
+       zero-count ABORTED record. Under the interface document A was not started and stays queued,
+       so the upstream sends its start-of-job beats, which the block then discards as a tag that
+       is not queued
+     - high
+     - open. Only beats of the channel stream are counted, because an RE-stream beat does not
+       start a job. RE-stream beats are dropped without being counted
+     - ``top_abort_re_ahead`` (to be added)
+   * - AP-3
+     - only the two-entry buffers drop their beats. The RE framing that waits on the start-of-job
+       beat of A (AP-2) keeps it through the abort, and A starts on the RE stream with it once the
+       channel stream has started A. The upstream sends the beat again, as the interface document
+       requires, so the first PRB of A on the RE stream breaks and is erased, and the first job
+       after the abort is not bit-exact. The beat of C kept during a skip (A in the started-job
+       list, queue ``[B, C]``) is not one that the framing block is stalled on. If it is not
+       counted, B and C stay queued, the upstream sends D next, and B and C complete with every
+       PRB erased and a framing event instead of zero-count ABORTED records
+     - high
+     - open. The plan names every place that holds a beat (the two-entry buffer, the beat under
+       decision in the framing block and the kept beat of a skip). All of them are dropped in the
+       abort cycle, and those of the channel stream are counted
+     - ``ingest_abort.test_abort_held_beats`` with the beat in each place on each stream,
+       ``top_abort_skip_held`` (to be added)
+   * - AP-4
+     - a start-of-job beat can be taken before its job is pushed. While A runs and the channel
+       buffer is full, the channel port takes the start-of-job beat of B, which waits for a free
+       channel entry. B is then pushed, and an abort follows while the beat is still held. Under
+       the section "Jobs" B was not started, because it was not queued when the port took the
+       beat, so it stays queued. Under the restart rule of the section "Abort" the beat was taken
+       before the write, so the upstream does not send it again. The plan removes B. A stray beat
+       with the tag of a running job behaves in the same way when a new push takes that tag before
+       the beat is handled
+     - medium
+     - open. The interface document states that you must not send the start-of-job beat of a job
+       on either stream before the B response of its push, and that a beat taken earlier is
+       judged against the queue of the cycle in which the block acts on it, the abort cycle
+       included
+     - ``top_abort_beat_before_push`` (to be added)
+   * - AP-5
+     - the interface document lets the RE stream start only jobs in its list, and after an abort
+       only jobs that the channel stream has started since. The ingest document, section "Framing
+       details", also takes a job still in the queue as a later job. After an abort with the queue
+       ``[B, C]`` the RE port takes the start-of-job beat of C and waits, and the channel stream
+       then starts B. The ingest document ends B on the RE stream with its PRBs erased and starts C
+       once the channel stream has started it. The interface document discards the beat and the
+       data of C, and the RE stream waits for the data of B, which the upstream does not send, so
+       the block holds B until the next abort
+     - medium
+     - open. The two documents give one rule. The proposal is the rule of the ingest document,
+       stated in the interface document for normal operation and after an abort
+     - ``ingest_framing_re.test_queued_later_job``, ``top_abort_re_skip`` (to be added)
+   * - AP-6
+     - a start-of-job beat that skips queued jobs, or that ends a running job before its last PRB,
+       raises one framing event. When such a beat is held at the abort (queue ``[A, B, C]``, beat
+       of C in the channel buffer), it starts A to C under the section "Jobs" and is discarded
+       under the section "Abort", and neither says whether its event is raised. ``EVENT_COUNT[0]``
+       and the error log then differ by one between two readings
+     - low
+     - open. A beat discarded at the abort raises no framing event, and the interface document
+       says so
+     - ``top_abort_events`` (to be added)
+   * - AP-7
+     - the other documents keep the old rules. The ingest document, section "Abort", discards
+       beats until the start-of-job beat of the queue head, so after an abort with the queue
+       ``[B, C]`` a start-of-job beat of C is discarded, where the interface document starts B,
+       erases it and starts C. The same document times the framing blocks by ``abort``, one cycle
+       after the write takes effect. The error table of the architecture document gives ABORTED
+       records to flushed jobs only. The section "Descriptor and push" of the interface document
+       gives ``SEQ_BUSY`` after a flush only, but it also follows an abort without flush that
+       removes a started job, whose record you can read and remove while an ended job still waits
+       for its record
+     - low
+     - open. The ingest and architecture documents and the section "Descriptor and push" are
+       brought into line with the interface document
+     - ``ingest_abort.test_later_job_after_abort`` (to be added)
