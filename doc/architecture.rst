@@ -256,9 +256,10 @@ Errors and recovery
      - none
    * - abort
      - tdm_ctl
-     - marks every started or in-flight job as ended, and optionally flushes the queue
-       with an ABORTED record per flushed job. Each unit drops the work of ended jobs,
-       and each stream discards input until the start of a job it has not started
+     - marks every started or in-flight job as ended, and removes from the queue every job
+       whose start-of-job beat was taken (every queued job with FLUSH), with an ABORTED
+       record each. Each unit drops the work of ended jobs, each stream drops the beats it
+       holds, and then discards input until the start of a job it may start
      - every accepted RE leaves once, erased, then an ABORTED record
 
 An abort marks jobs as ended by their sequence numbers. Each unit checks the sequence

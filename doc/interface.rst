@@ -74,7 +74,9 @@ Jobs
 Software describes a job with a descriptor, pushes it through the registers and then
 sends the job's data on both input streams. A job covers PRBs ``first_prb`` to
 ``first_prb + prb_count - 1``. Each stream carries those PRBs in increasing order, and the
-first beat of the job's first PRB has the start-of-job flag and the job's tag.
+first beat of the job's first PRB has the start-of-job flag and the job's tag. Send a job's
+start-of-job beat only after the B response of its push. A start-of-job beat taken earlier
+is judged against the queue when the block acts on it, which is not defined.
 
 The block keeps at most 16 jobs between a push and the read of its completion record. Jobs
 are processed strictly in push order. The channel stream starts the oldest queued job when
@@ -193,8 +195,9 @@ beat. The PRB at the ``sop`` beat is then taken by its received number:
   the stream waits for the next ``sop`` beat.
 
 The channel stream may start the oldest queued job (the head) or a later queued job. The
-RE stream may start the oldest job in its list of started jobs or a later one in that
-list. A start-of-job beat is handled as follows:
+RE stream may start the oldest job in its list of started jobs or a later job, in that list
+or still queued. For a job still queued it waits until the channel stream has started that
+job. A start-of-job beat is handled as follows:
 
 * with the tag of the job that the stream may start next, it ends the current job, if
   one is open, and every PRB of that job not yet received is erased. The tagged job
@@ -710,8 +713,9 @@ free its job's tag or sequence number.
 Every accepted push gets a 4-bit sequence number, the count of accepted pushes since reset
 modulo 16. It travels with the job through the block. A sequence number stays in use from
 the push until the job's completion record is written. Normally the ring reservation keeps
-it free by the time it comes round again. After an abort with flush, however, you can read
-and remove the records of the flushed jobs while an ended job still waits for its record,
+it free by the time it comes round again. After an abort that removes queued jobs, however,
+you can read and remove the records of the removed jobs while an ended job still waits for
+its record,
 and the next push may then meet that job's number. Such a push is rejected with
 ``SEQ_BUSY`` and can be repeated once the record is written. ``PUSH_RESULT`` is updated by
 every push and is valid once the B response of the ``PUSH`` write has been received.
@@ -1031,8 +1035,8 @@ PRB that leaves, including the REs that the abort erases.
 
 Every beat that either stream took before the cycle in which the write takes effect, and
 that the block had not yet acted on, is discarded at the abort. No beat taken before that
-cycle starts a job or feeds a PRB after the abort. A beat taken in that cycle or later is
-handled by the rules below. A job that was started before that cycle, but that the block
+cycle starts a job or feeds a PRB after the abort, and a beat discarded so raises no event.
+A beat taken in that cycle or later is handled by the rules below. A job that was started before that cycle, but that the block
 had not yet taken from its queue, is removed from the queue in that cycle like the jobs
 that ``FLUSH`` removes, and ``STATUS`` can count it as queued until then.
 
