@@ -33,6 +33,7 @@ class FramingModel:
         self.draining = False
         self.started = []
         self.events = 0
+        self.restarting = False
 
     # job bookkeeping
     def _last(self):
@@ -86,6 +87,12 @@ class FramingModel:
         number = (beat.tuser >> PRB_SHIFT) & 0x1FF
         tag = (beat.tuser >> TAG_SHIFT) & 0xFF
         self.draining = False
+
+        # after an abort, wait without events for a job that this stream may start
+        if self.restarting:
+            if not soj or tag not in [job.tag for job in self.pending]:
+                return
+            self.restarting = False
         if not soj:
             if self.current is None:
                 self.events += 1
@@ -121,6 +128,13 @@ class FramingModel:
             if self.collecting is not None:
                 self._finish_prb(True)
 
+    def abort(self):
+        """End the open job and drop the PRB in progress."""
+        self.current = None
+        self.collecting = None
+        self.draining = False
+        self.restarting = True
+
     def feed(self, beats):
         for beat in beats:
             if beat.tuser & SOP:
@@ -139,6 +153,28 @@ class FramingModel:
             elif count == self.length:
                 self._finish_prb(True)
         return self.started
+
+
+def ended_by_abort(queued, channel_starts, effect_cycle):
+    """Split the queued jobs at an abort into the jobs that it ends and those still queued.
+
+    queued: the jobs not yet started before the first of channel_starts, in push order.
+    channel_starts: (cycle, tag) of every start-of-job beat that the channel port took.
+    effect_cycle: the cycle in which the CONTROL write takes effect.
+    """
+    pending = list(queued)
+    ended = []
+    for cycle, tag in sorted(channel_starts):
+        if cycle >= effect_cycle:
+            break
+
+        # a later tag starts every job ahead of it too
+        tags = [job.tag for job in pending]
+        if tag in tags:
+            index = tags.index(tag)
+            ended += pending[:index + 1]
+            del pending[:index + 1]
+    return ended, pending
 
 
 def combine(job, channel, samples):

@@ -2,7 +2,7 @@
 import numpy as np
 
 from tdm_model import stream, transaction
-from tdm_model.framing import FramingModel, combine
+from tdm_model.framing import FramingModel, combine, ended_by_abort
 from tdm_model.job import Job
 
 
@@ -107,3 +107,45 @@ def test_combine_feeds_the_job_model():
     assert not prbs[0].re_erased and prbs[1].re_erased and not prbs[1].ch_erased
     result = transaction.run_job(job, prbs)
     assert all(res.erased for res in result.res[144:]) and not result.res[0].erased
+
+
+def test_abort_ends_jobs_started_before_it():
+    queued = [JOB_A, JOB_B, JOB_C]
+
+    # A start taken in the cycle of the write is handled after the abort
+    ended, left = ended_by_abort(queued, [(100, 1), (400, 2)], 400)
+    assert [job.tag for job in ended] == [1] and [job.tag for job in left] == [2, 3]
+    ended, left = ended_by_abort(queued, [(100, 1), (400, 2)], 401)
+    assert [job.tag for job in ended] == [1, 2] and [job.tag for job in left] == [3]
+
+    # A skip to a later tag starts the jobs ahead of it, an unknown tag starts none
+    ended, left = ended_by_abort(queued, [(50, 99), (120, 3)], 200)
+    assert [job.tag for job in ended] == [1, 2, 3] and left == []
+    ended, left = ended_by_abort(queued, [(50, 99)], 200)
+    assert ended == [] and [job.tag for job in left] == [1, 2, 3]
+
+
+def test_restart_after_abort_on_a_later_job():
+    a, ra = beats_of(JOB_A)
+    _, rb = beats_of(JOB_B)
+    c, rc = beats_of(JOB_C)
+
+    # Channel stream: A ends at the abort, C's start skips B
+    model = FramingModel([JOB_A, JOB_B, JOB_C], "ch")
+    model.feed(flat(a[:1]) + a[1][:10])
+    model.abort()
+    started = model.feed(a[1][10:] + flat(a[2:]) + flat(c))
+    assert summary(started) == [(1, [(10, False)], False), (2, [(0, True), (1, True)], True),
+                                (3, [(5, False)], True)]
+    assert model.events == 1
+
+    # RE stream: beats of started or unknown jobs are dropped without an event
+    stray = [stream.Beat(beat.tdata, beat.tuser, beat.tlast) for beat in rb[0]]
+    stray[0] = stream.Beat(stray[0].tdata, stream.in_tuser(0, soj=True, tag=99), 0)
+    model = FramingModel([JOB_A, JOB_B, JOB_C], "re")
+    model.feed(ra[0][:40])
+    model.abort()
+    started = model.feed(flat(ra) + stray + flat(rb) + flat(rc))
+    assert summary(started) == [(1, [], False), (2, [(0, False), (1, False)], True),
+                                (3, [(5, False)], True)]
+    assert model.events == 0
