@@ -9,13 +9,14 @@ from dataclasses import dataclass, field
 import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge
+from cocotb.utils import get_sim_time
 from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiResp, AxiStreamBus, AxiStreamFrame,
                            AxiStreamSink, AxiStreamSource)
 
 import tdm_regs as regs
 from tdm_model import bittrue, stimulus, stream
 from tdm_model.job import Config, Job
-from tdm_tb import start
+from tdm_tb import CLOCK_PERIOD_NS, start
 
 RE_PER_PRB = 144
 IN_BYTES = 8
@@ -164,6 +165,65 @@ def frames_of(beats):
     if current:
         frames.append(current)
     return frames
+
+
+def clock_cycle():
+    """Cycle number of the current simulation time, the same in every coroutine."""
+    return int(get_sim_time(unit="ns")) // CLOCK_PERIOD_NS
+
+
+class BeatSource:
+    """Drives one input stream a beat at a time and keeps the cycle of every transfer."""
+
+    def __init__(self, dut, prefix):
+        self.clock = dut.clk
+        self.tvalid = getattr(dut, f"{prefix}_tvalid")
+        self.tready = getattr(dut, f"{prefix}_tready")
+        self.tdata = getattr(dut, f"{prefix}_tdata")
+        self.tuser = getattr(dut, f"{prefix}_tuser")
+        self.tlast = getattr(dut, f"{prefix}_tlast")
+        self.beats = deque()
+        self.current = None
+        self.taken = []
+        cocotb.start_soon(self._run())
+
+    def send_beats(self, beats):
+        self.beats.extend(tuple(beat) for beat in beats)
+
+    def clear(self):
+        """Drop every beat not yet offered. An offered beat stays valid until it is taken."""
+        self.beats.clear()
+
+    def empty(self):
+        return not self.beats and self.current is None
+
+    def idle(self):
+        return self.empty()
+
+    def set_pause_generator(self, generator):
+        if generator is not None:
+            raise CheckError("a beat source runs without pauses")
+
+    def starts_taken(self):
+        """(cycle, tag) of every start-of-job beat taken."""
+        return [(cycle, (tuser >> stream.TAG_SHIFT) & 0xFF) for cycle, tuser, _ in self.taken
+                if tuser & stream.SOJ]
+
+    async def _run(self):
+        while True:
+            await RisingEdge(self.clock)
+            if self.current is not None and int(self.tready.value):
+                self.taken.append((clock_cycle(), self.current[1], self.current[2]))
+                self.current = None
+            if self.current is None and self.beats:
+                self.current = self.beats.popleft()
+                self.tdata.value = int(self.current[0])
+                self.tuser.value = int(self.current[1])
+                self.tlast.value = int(self.current[2])
+                self.tvalid.value = 1
+            elif self.current is None:
+                self.tvalid.value = 0
+                self.tlast.value = 0
 
 
 # Expected output
@@ -476,15 +536,20 @@ class TopEnv:
         self.scoreboard = Scoreboard(self.log)
         self.stall_limit = 30000
         self.last_record = None
+        self.res_left = {}
 
-    async def start(self, reset_cycles=8):
+    async def start(self, reset_cycles=8, beat_sources=False):
         dut = self.dut
         await start(dut, IDLE_INPUTS, reset_cycles)
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk)
-        self.ch_source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_ch"), dut.clk,
-                                         dut.rst_n, reset_active_level=False)
-        self.re_source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_re"), dut.clk,
-                                         dut.rst_n, reset_active_level=False)
+        if beat_sources:
+            self.ch_source = BeatSource(dut, "s_axis_ch")
+            self.re_source = BeatSource(dut, "s_axis_re")
+        else:
+            self.ch_source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_ch"), dut.clk,
+                                             dut.rst_n, reset_active_level=False)
+            self.re_source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_re"), dut.clk,
+                                             dut.rst_n, reset_active_level=False)
         self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_llr"), dut.clk,
                                   dut.rst_n, reset_active_level=False)
 
@@ -560,6 +625,19 @@ class TopEnv:
                 self.log.info("checked %d REs", self.scoreboard.checked)
 
     # Streams
+
+    def count_output(self):
+        """Count the REs that leave, by tag, as their first beats are taken."""
+        async def watch():
+            dut = self.dut
+            while True:
+                await RisingEdge(dut.clk)
+                if int(dut.m_axis_llr_tvalid.value) and int(dut.m_axis_llr_tready.value):
+                    user = int(dut.m_axis_llr_tuser.value)
+                    if bit(user, U_FIRST_RE):
+                        tag = (user >> U_TAG_SHIFT) & 0xFF
+                        self.res_left[tag] = self.res_left.get(tag, 0) + 1
+        cocotb.start_soon(watch())
 
     def set_pauses(self, input_gaps=0.0, backpressure=0.0, length=64):
         """Random pause patterns on both inputs and random backpressure on the output."""
@@ -652,9 +730,13 @@ class TopEnv:
         return channel, received
 
     def send_beats(self, source, prbs):
+        beats = [beat for prb in prbs for beat in prb]
+        if isinstance(source, BeatSource):
+            source.send_beats(beats)
+            return
+
         # Frame the whole job at once, because the source closes every frame with tlast and
         # a PRB without tlast must run into the next one
-        beats = [beat for prb in prbs for beat in prb]
         for frame_beats in frames_of(beats):
             source.send_nowait(frame_of(frame_beats))
 
@@ -674,6 +756,27 @@ class TopEnv:
         self.send(job_stim)
         await self.check_record(job_expect, timeout)
         return job_expect
+
+    async def abort(self, flush=False):
+        """Write an abort and return the cycle in which the write took effect.
+
+        The B response of an abort write is offered two cycles after the write takes effect.
+        """
+        dut = self.dut
+        response = []
+
+        async def watch():
+            while True:
+                await RisingEdge(dut.clk)
+                if int(dut.s_axil_bvalid.value):
+                    response.append(clock_cycle())
+                    return
+        watcher = cocotb.start_soon(watch())
+        await self.write(regs.CONTROL, regs.CONTROL_ABORT | (regs.CONTROL_FLUSH if flush else 0))
+        if not response:
+            watcher.cancel()
+            raise CheckError("no B response seen for the abort write")
+        return response[0] - 2
 
     # Completion records
 
