@@ -8,7 +8,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, Event, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiResp, AxiStreamBus, AxiStreamFrame,
                            AxiStreamSink, AxiStreamSource)
 
@@ -790,3 +790,70 @@ class TopEnv:
         self.pushes = 0
         self.cfg = Config()
         return task
+
+
+# Port watching
+
+class TransferLog:
+    """Cycle, tuser and tlast of every transfer on one stream port."""
+
+    def __init__(self, env, prefix):
+        self.env = env
+        self.prefix = prefix
+        self.cycles = []
+        self.users = []
+        self.lasts = []
+        cocotb.start_soon(self._run())
+
+    def __len__(self):
+        return len(self.cycles)
+
+    async def _run(self):
+        dut = self.env.dut
+        valid = getattr(dut, f"{self.prefix}_tvalid")
+        ready = getattr(dut, f"{self.prefix}_tready")
+        user = getattr(dut, f"{self.prefix}_tuser")
+        last = getattr(dut, f"{self.prefix}_tlast")
+        while True:
+            await RisingEdge(dut.clk)
+            if int(valid.value) and int(ready.value):
+                self.cycles.append(self.env.cycle)
+                self.users.append(int(user.value))
+                self.lasts.append(int(last.value))
+
+
+def watch_output(env, callback):
+    """Hand every RE that leaves to a callback before the scoreboard checks it."""
+    check = env.scoreboard.check
+
+    def watched(out):
+        callback(out)
+        check(out)
+    env.scoreboard.check = watched
+
+
+async def pop_log_entry(env):
+    """Pop the oldest error-log entry as a dictionary, or return None on an empty log."""
+    word0 = await env.read(regs.LOG0)
+    if not word0 & regs.LOG0_VALID:
+        return None
+    word1 = await env.read(regs.LOG1)
+    await env.write(regs.LOG_POP, 0)
+    return {"events": regs.field(word0, "LOG0_EVENTS"), "source": regs.field(word0, "LOG0_SOURCE"),
+            "reason": regs.field(word0, "LOG0_REASON"), "prb": regs.field(word1, "LOG1_PRB"),
+            "tag": regs.field(word1, "LOG1_TAG")}
+
+
+def watch_read_data(env):
+    """Fail on a register read whose data has unknown bits, before the bus model takes it."""
+    async def watch():
+        dut = env.dut
+        address = None
+        while True:
+            await FallingEdge(dut.clk)
+            if dut.s_axil_arvalid.value == 1 and dut.s_axil_arready.value == 1:
+                address = int(dut.s_axil_araddr.value)
+            if dut.s_axil_rvalid.value == 1 and not dut.s_axil_rdata.value.is_resolvable:
+                where = "an unknown address" if address is None else f"{address:#05x}"
+                raise CheckError(f"read of {where} returns unknown bits {dut.s_axil_rdata.value}")
+    cocotb.start_soon(watch())
