@@ -1,0 +1,411 @@
+"""Top-level tests at the ports."""
+
+import random
+from collections import Counter
+from dataclasses import replace
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+
+import tdm_regs as regs
+from tdm_model.job import Job
+from tdm_top_env import (PRB_FLAG_BITS, RE_PER_PRB, U_ABORTED, U_CAPPED, U_ERASED, U_FIRST_RE,
+                         U_PRB_SHIFT, U_RANK_DEF, U_TAG_SHIFT, U_WATCHDOG, CheckError, JobExpect,
+                         JobStim, PrbExpect, TopEnv, TransferLog, bit, make_stimulus, pop_log_entry,
+                         random_job, setup, watch_output, watch_read_data)
+from test_top_corner import duplicate_columns, model_states
+from test_top_errors import clear_events, report_recovery
+from test_top_recovery import correlated_channel
+from test_top_reset import RESET_VALUES
+
+
+def tag_of(user):
+    return (user >> U_TAG_SHIFT) & 0xFF
+
+
+def prb_of(user):
+    return (user >> U_PRB_SHIFT) & 0x1FF
+
+
+def prb_flags(user):
+    return tuple(bit(user, position) for position in PRB_FLAG_BITS)
+
+
+async def wait_for(env, condition, limit, what):
+    start = env.cycle
+    while not condition():
+        if env.cycle - start > limit:
+            raise CheckError(f"{what} within {limit} cycles")
+        await RisingEdge(env.dut.clk)
+
+
+async def start_env(dut, seed):
+    env = await setup(dut, seed, input_gaps=0.0, backpressure=0.0)
+    watch_read_data(env)
+    return env
+
+
+async def drain_log(env):
+    entries = []
+    while (entry := await pop_log_entry(env)) is not None:
+        entries.append(entry)
+    return entries
+
+
+# Watchdog log entries
+
+@cocotb.test()
+async def test_watchdog_log(dut):
+    env = await start_env(dut, 401)
+    rng = random.Random(401)
+    await env.configure(watchdog_limit=1)
+    await clear_events(env)
+
+    # Count the REs that leave flagged watchdog, by tag and PRB
+    flagged = Counter()
+
+    def count_flagged(out):
+        if bit(out.users[0], U_WATCHDOG):
+            flagged[(tag_of(out.users[0]), prb_of(out.users[0]))] += 1
+    watch_output(env, count_flagged)
+
+    # Run one single-PRB job at a time and drain the log while it runs
+    checked = 0
+    tags = rng.sample(range(256), 16)
+    for index, tag in enumerate(tags):
+        job = Job(layers=index % 8 + 1, mods=(0,) * 8, m=8, c=rng.randint(16, 255), adaptive_en=0,
+                  lll_en=index // 8, delta=75, swap_cap=255, llr_scale=rng.randint(4, 64), tag=tag,
+                  first_prb=rng.randint(1, 272), prb_count=1)
+        stim = make_stimulus(job, rng.getrandbits(32), ebn0_db=8.0)
+        await env.push(job)
+        job_expect = env.expect(stim)
+        env.send(stim)
+        entries = []
+        start = env.cycle
+        while not await env.read(regs.REC0) & regs.REC0_VALID:
+            entries += await drain_log(env)
+            if env.cycle - start > 40000:
+                raise CheckError(f"no completion record for tag {tag} within 40000 cycles")
+        await env.check_record(job_expect)
+        await env.wait_idle()
+        await ClockCycles(dut.clk, 4)
+        entries += await drain_log(env)
+
+        # Check that every watchdog entry names this job and its PRB
+        watchdog = [entry for entry in entries if entry["events"] >> regs.EV_WATCHDOG & 1]
+        res_flagged = flagged[(tag, job.first_prb)]
+        dut._log.info("tag %d, %d layers, PRB %d: %d REs flagged watchdog, %d watchdog log entries",
+                      tag, job.layers, job.first_prb, res_flagged, len(watchdog))
+        for entry in watchdog:
+            if (entry["tag"], entry["prb"]) != (tag, job.first_prb) or entry["source"] != regs.SRC_SEARCH:
+                raise CheckError(f"watchdog entry names tag {entry['tag']} PRB {entry['prb']} from "
+                                 f"source {entry['source']}, expected tag {tag} PRB {job.first_prb} "
+                                 f"from tdm_search")
+        if res_flagged and not watchdog:
+            raise CheckError(f"{res_flagged} REs of tag {tag} left flagged watchdog without a log entry")
+        if watchdog and not res_flagged:
+            raise CheckError(f"watchdog entries for tag {tag}, whose REs left without the flag")
+        checked += len(watchdog)
+
+    overflow = await env.read(regs.LOG_STATUS) & regs.LOG_STATUS_OVERFLOW
+    dut._log.info("%d watchdog entries checked, log overflow %d", checked, bool(overflow))
+    if not checked:
+        raise CheckError("no watchdog entry was written, so nothing was checked")
+
+    # Run a clean job with the watchdog at its reset value
+    await env.configure(watchdog_limit=regs.WATCHDOG_RESET)
+    clean = Job(layers=6, mods=(2, 1, 0, 3, 2, 1, 0, 0), m=8, c=64, lll_en=1, tag=tags[0] ^ 0x80,
+                first_prb=40, prb_count=1)
+    await env.run_job(make_stimulus(clean, 4019, ebn0_db=20.0))
+    await env.finish()
+
+
+# PRB flags of REs erased by an abort
+
+async def abort_with_flags(env, name, stim, flag, out_log):
+    """Abort after 40 REs of the first PRB and check bits 5 to 8 of every RE that leaves."""
+    dut = env.dut
+    job = stim.job
+    states = model_states(stim)
+    if not getattr(states[0], {U_CAPPED: "prb_capped", U_RANK_DEF: "rank_def"}[flag]):
+        raise CheckError(f"{name}: the model does not flag bit {flag} on the first PRB")
+    await clear_events(env)
+
+    # Collect the tuser of every beat of the job, by PRB
+    leaving = {}
+
+    def collect(out):
+        if tag_of(out.users[0]) == job.tag:
+            leaving.setdefault(prb_of(out.users[0]), []).append(out.users)
+    watch_output(env, collect)
+
+    # Start the job and abort once 40 REs have left
+    await env.push(job)
+    job_expect = env.expect(stim)
+    start_out = len(out_log)
+    env.send(stim)
+    await wait_for(env, lambda: sum(bit(user, U_FIRST_RE) for user in out_log.users[start_out:]) >= 40,
+                   40000, f"{name}: 40 REs did not leave")
+    job_expect.aborted = True
+    start = env.cycle
+    await env.write(regs.CONTROL, regs.CONTROL_ABORT)
+    dut._log.info("%s: abort written at cycle %d", name, start)
+    await env.wait_idle(limit=20000)
+    cycles = env.cycle - start
+    await env.check_record(job_expect)
+    report_recovery(env, f"abort of a PRB with bit {flag}", cycles)
+    env.ch_source.clear()
+    env.re_source.clear()
+    await ClockCycles(dut.clk, 10)
+
+    # Check bits 5 to 8 on every beat of every PRB that left
+    for prb_index, prb in enumerate(job_expect.prbs):
+        res = leaving.get(prb.number, [])
+        values = Counter(prb_flags(user) for users in res for user in users)
+        aborted = sum(bit(users[0], U_ABORTED) for users in res)
+        kept = sum(not bit(users[0], U_ERASED) for users in res)
+        want = prb.flags()
+        want = tuple(want[position] for position in PRB_FLAG_BITS)
+        dut._log.info("%s: PRB %d, %d REs left (%d with LLRs, %d aborted), bits 5 to 8 %s, model %s",
+                      name, prb.number, len(res), kept, aborted, dict(values), want)
+        if len(values) > 1:
+            raise CheckError(f"{name}: bits 5 to 8 differ within PRB {prb.number}: {dict(values)}")
+        if prb_index == 0:
+            if not kept or not aborted:
+                raise CheckError(f"{name}: the abort did not cut the first PRB ({kept} REs with "
+                                 f"LLRs, {aborted} aborted)")
+            if set(values) != {want}:
+                raise CheckError(f"{name}: PRB {prb.number} left with bits 5 to 8 {dict(values)}, "
+                                 f"expected {want}")
+        else:
+            for seen in values:
+                if any(value not in (0, model) for value, model in zip(seen, want)):
+                    raise CheckError(f"{name}: PRB {prb.number} left with bits 5 to 8 {seen}, "
+                                     f"model {want}")
+    dut._log.info("%s: idle %d cycles after the abort", name, cycles)
+
+    # Run the same data clean, bit-exact
+    await env.run_job(JobStim(job=job.with_(tag=job.tag + 1), prbs=stim.prbs))
+
+
+def flagged_stimulus(job, channel, flag, seed, ebn0_db):
+    # Take the first seed whose first PRB the model flags
+    for attempt in range(20):
+        stim = make_stimulus(job, seed + attempt, ebn0_db=ebn0_db, channel=channel)
+        if flag == U_RANK_DEF:
+            for prb in stim.prbs:
+                prb.nvar_q = 0
+        state = model_states(stim)[0]
+        if state.prb_capped if flag == U_CAPPED else state.rank_def:
+            return stim
+    raise CheckError(f"no stimulus from seed {seed} gives bit {flag} on the first PRB")
+
+
+@cocotb.test()
+async def test_abort_prb_flags(dut):
+    env = await start_env(dut, 501)
+    out_log = TransferLog(env, "m_axis_llr")
+
+    # Capped by swap_cap 0 on a correlated channel
+    capped = Job(layers=8, mods=(2,) * 8, m=8, c=64, adaptive_en=0, lll_en=1, delta=99, swap_cap=0,
+                 llr_scale=16, tag=50, first_prb=30, prb_count=2)
+    stim = flagged_stimulus(capped, correlated_channel(0.9), U_CAPPED, 5010, 23.0)
+    await abort_with_flags(env, "capped PRB", stim, U_CAPPED, out_log)
+
+    # Rank deficient by two equal columns and a zero noise variance
+    rank = Job(layers=8, mods=(1,) * 8, m=8, c=64, lll_en=0, tag=60, first_prb=200, prb_count=2)
+    stim = flagged_stimulus(rank, duplicate_columns, U_RANK_DEF, 5020, 30.0)
+    await abort_with_flags(env, "rank-deficient PRB", stim, U_RANK_DEF, out_log)
+    await env.finish()
+
+
+# LLR clip written during a job
+
+class ClipPrb(PrbExpect):
+    """Expected LLRs of a PRB formed with the old clip, the new clip or either."""
+
+    def __init__(self, job_stim, index, old_cfg, new_cfg, rule):
+        super().__init__(job_stim, index, old_cfg)
+        self.after = PrbExpect(job_stim, index, new_cfg)
+        self.index = index
+        self.rule = rule
+        self.seen = []
+        self.classes = Counter()
+
+    def result(self, re_index, tightened, recomputed_seen=None):
+        before, fired, clips = super().result(re_index, tightened, recomputed_seen)
+        after, _, _ = self.after.result(re_index, tightened, recomputed_seen)
+        rule = self.rule(self.index, re_index)
+        differ = [int(value) for value in before] != [int(value) for value in after]
+        self.classes[(rule, differ)] += 1
+        if rule == "old":
+            return before, fired, clips
+        if rule == "new":
+            return after, fired, clips
+
+        # Take each byte from the model that gives the byte seen
+        seen = self.seen[re_index] if re_index < len(self.seen) else []
+        either = [old if n < len(seen) and seen[n] == int(old) & 0xFF else new
+                  for n, (old, new) in enumerate(zip(before, after))]
+        return either, fired, clips
+
+
+@cocotb.test()
+async def test_llr_clip_change(dut):
+    env = await start_env(dut, 601)
+    rng = random.Random(601)
+    out_log = TransferLog(env, "m_axis_llr")
+    in_log = TransferLog(env, "s_axis_re")
+    jobs = {}
+
+    # Keep the bytes of every RE of a clip job for the byte-wise choice
+    def keep_bytes(out):
+        prbs = jobs.get(tag_of(out.users[0]))
+        if prbs is not None:
+            first = prbs[0].job.first_prb
+            prbs[prb_of(out.users[0]) - first].seen.append(list(out.data))
+    watch_output(env, keep_bytes)
+
+    cases = ((100, 20, 255, 2), (127, 120, 64, 2), (80, 220, 160, 3))
+    for index, (clip, after_res, scale, prb_count) in enumerate(cases):
+        new_clip = clip // 2 + 1
+        await env.configure(llr_clip=clip)
+        job = Job(layers=8, mods=tuple(rng.randint(0, 3) for _ in range(8)), m=8, c=64, lll_en=1,
+                  delta=75, llr_scale=scale, tag=70 + index, first_prb=rng.randint(0, 270),
+                  prb_count=prb_count)
+        stim = make_stimulus(job, 6010 + index, ebn0_db=16.0)
+        old_cfg = replace(env.cfg)
+        new_cfg = replace(env.cfg, llr_clip=new_clip)
+        out_start = len(out_log)
+        in_start = len(in_log)
+        write = {"start": None, "done": None}
+
+        # Classify each RE by the cycles of its input and output transfers
+        def rule(prb_index, re_index, job=job, out_start=out_start, in_start=in_start, write=write):
+            number = prb_index * RE_PER_PRB + re_index
+            position = out_start + (number + 1) * job.beats - 1
+            last_out = out_log.cycles[position] if position < len(out_log) else env.cycle
+            first_in = in_log.cycles[in_start + 4 * number]
+            if write["start"] is None or last_out <= write["start"]:
+                return "old"
+            # An RE formed after the write must have entered three cycles past the B response,
+            # because the setting reaches the units two cycles after the write and the cycle
+            # count may lag the edge by one
+            if write["done"] is not None and first_in > write["done"] + 3:
+                return "new"
+            return "either"
+
+        await env.push(job)
+        job_expect = JobExpect(stim, old_cfg)
+        job_expect.prbs = [ClipPrb(stim, n, old_cfg, new_cfg, rule) for n in range(job.prb_count)]
+        jobs[job.tag] = job_expect.prbs
+        env.scoreboard.add_job(job_expect)
+
+        # Hold back the REs of the last PRB, because a PRB leaves only once its REs are all in
+        channel, received = env.job_beats(stim)
+        env.send(stim, channel, received[:-1])
+        await wait_for(env, lambda: (len(out_log) - out_start) // job.beats >= after_res, 40000,
+                       f"{after_res} REs did not leave")
+
+        # Halve the clip and send the last PRB
+        write["start"] = env.cycle
+        await env.configure(llr_clip=new_clip)
+        write["done"] = env.cycle
+        env.send_beats(env.re_source, received[-1:])
+        dut._log.info("LLR_CLIP %d to %d written after %d REs, cycles %d to %d, scale %d",
+                      clip, new_clip, after_res, write["start"], write["done"], scale)
+        await env.check_record(job_expect)
+
+        # Check that old and new clip both gave LLRs that only one of them allows
+        classes = Counter()
+        for prb in job_expect.prbs:
+            classes.update(prb.classes)
+        dut._log.info("REs by clip (rule, models differ): %s", dict(classes))
+        if not classes[("old", True)] or not classes[("new", True)]:
+            raise CheckError(f"the clip change was not seen on both sides of the write: {dict(classes)}")
+
+        # Run a clean job with the new clip
+        clean = random_job(rng, layers=8, m=8, prb_count=1, tag=80 + index, lll_en=1,
+                           llr_scale=200)
+        await env.run_job(make_stimulus(clean, 6020 + index, ebn0_db=16.0))
+    await env.finish()
+
+
+# Reset driven between two clock edges
+
+async def stall_on_last_beat(env, limit=40000):
+    """Take output beats one at a time until a beat with tlast waits, then hold it."""
+    dut = env.dut
+    start = env.cycle
+    while True:
+        await FallingEdge(dut.clk)
+        if int(dut.m_axis_llr_tvalid.value) and int(dut.m_axis_llr_tlast.value):
+            dut.m_axis_llr_tready.value = 0
+            return
+        dut.m_axis_llr_tready.value = 1
+        if env.cycle - start > limit:
+            raise CheckError(f"no output beat with tlast within {limit} cycles")
+
+
+async def check_after_reset(env):
+    # Read and write in the first cycles after reset, then check the reset values
+    read = await env.reset(cycles=4, access=env.read(regs.ID))
+    identifier = await read
+    if identifier != regs.ID_VALUE:
+        raise CheckError(f"first read after reset returned {identifier:#010x}")
+    await env.write(regs.IRQ_ENABLE, 0xF)
+    if await env.read(regs.IRQ_ENABLE) != 0xF:
+        raise CheckError("IRQ_ENABLE write after reset lost")
+    await env.write(regs.IRQ_ENABLE, 0)
+    for name, value in RESET_VALUES.items():
+        seen = await env.read(getattr(regs, name))
+        if seen != value:
+            raise CheckError(f"{name} reads {seen:#010x} after reset, expected {value:#010x}")
+    for k in range(regs.EV_CLASSES):
+        if await env.read(regs.event_count(k)):
+            raise CheckError(f"EVENT_COUNT[{k}] not cleared by reset")
+
+
+@cocotb.test()
+async def test_reset_between_edges(dut):
+    env = await start_env(dut, 701)
+    rng = random.Random(701)
+
+    for index, offset_ps in enumerate((1000, 400)):
+        # Raise irq with a rejected push
+        await env.write(regs.IRQ_ENABLE, 0xF)
+        await env.push(random_job(rng, m=0, tag=index), expect_reason=regs.REJ_M)
+
+        # Stall the output on the last beat of the first PRB
+        job = random_job(rng, layers=2, mods=(0,) * 8, m=4, prb_count=2, tag=10 + index)
+        stim = make_stimulus(job, 7010 + index, ebn0_db=20.0)
+        env.hold_output(True)
+        await env.push(job)
+        env.expect(stim)
+        env.send(stim)
+        await stall_on_last_beat(env)
+        await RisingEdge(dut.clk)
+        await Timer(offset_ps, unit="ps")
+        before = {name: int(getattr(dut, name).value)
+                  for name in ("irq", "m_axis_llr_tvalid", "m_axis_llr_tlast")}
+        if before != {"irq": 1, "m_axis_llr_tvalid": 1, "m_axis_llr_tlast": 1}:
+            raise CheckError(f"the stall before reset is not set up: {before}")
+
+        # Pull rst_n low between the edges and check the outputs in that cycle
+        dut.rst_n.value = 0
+        await Timer(10, unit="ps")
+        await ReadOnly()
+        high = [name for name in TopEnv.READY_OUTPUTS + TopEnv.VALID_OUTPUTS + ("m_axis_llr_tlast",)
+                if int(getattr(dut, name).value)]
+        dut._log.info("rst_n low %d ps after the edge with irq, tvalid and tlast high: outputs "
+                      "still high %s", offset_ps, high)
+        if high:
+            raise CheckError(f"{', '.join(high)} high in the cycle in which rst_n fell")
+
+        # Release reset as an access starts and run a clean job
+        await check_after_reset(env)
+        env.hold_output(False)
+        clean = random_job(rng, layers=5, m=8, prb_count=1, tag=20 + index, lll_en=1)
+        await env.run_job(make_stimulus(clean, 7020 + index, ebn0_db=20.0))
+        await env.finish()
+        dut._log.info("round %d: registers at reset values and clean job bit-exact", index)
