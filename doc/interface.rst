@@ -1036,9 +1036,9 @@ PRB that leaves, including the REs that the abort erases.
 Every beat that either stream took before the cycle in which the write takes effect, and
 that the block had not yet acted on, is discarded at the abort. No beat taken before that
 cycle starts a job or feeds a PRB after the abort, and a beat discarded so raises no event.
-A beat taken in that cycle or later is handled by the rules below. A job that was started before that cycle, but that the block
-had not yet taken from its queue, is removed from the queue in that cycle like the jobs
-that ``FLUSH`` removes, and ``STATUS`` can count it as queued until then.
+A beat taken in that cycle or later is handled by the rules below. A job that was started
+before that cycle, but that the block had not yet taken from its queue, is removed from the
+queue in the cycle after it, and ``STATUS`` can count it as queued until then.
 
 After the abort:
 
@@ -1054,7 +1054,9 @@ After the abort:
 * each ended job gets one completion record, with status ABORTED unless every one of its
   REs kept its LLRs under the rule above;
 * each job removed from the queue gets an ABORTED record with zero counts at once, in
-  queue order, in the cycle in which the write takes effect. Such a record can be written
+  queue order. The jobs that ``FLUSH`` removes get theirs in the cycle in which the write
+  takes effect, and a started job removed from the queue gets its record in the cycle after
+  it, so every such record is written before the B response. Such a record can be written
   before the records of jobs that started earlier, so the order of the ABORTED records
   of ended jobs is not defined, and a testbench must match them by tag;
 * without ``FLUSH``, the jobs that were not started stay queued and start normally on
