@@ -858,7 +858,10 @@ tdm_search reports ``WATCHDOG`` at most once a cycle, however many stages stop e
 an RE in that cycle, so ``EVENT_COUNT[8]`` can be lower than the number of REs flagged
 watchdog. Its log entry names the job tag and PRB of the RE whose stage stopped
 enumerating it. When several stages stop in the same cycle, the entry names the RE
-nearest the output, which is the oldest of them.
+nearest the output, which is the oldest of them. A ``WATCHDOG`` report that meets a
+``PARITY_STATE`` or ``TIGHTENED`` report of tdm_search in the same cycle is held until the
+first cycle without one, and stages that stop in the meantime are counted with it under its
+name.
 
 In every cycle, each source that reports events writes one log entry, which holds every
 class that the source reported in that cycle. Entries of one cycle are written in source
