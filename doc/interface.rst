@@ -1048,8 +1048,8 @@ After the abort:
 * each input stream discards beats until a start-of-job beat that carries the tag of a
   job that it may start. On the channel stream this is the queue head or a later
   queued job. On the RE stream it is a job that the channel stream has started after the
-  abort, or a later one in its list, and the RE stream waits while its list is empty and
-  a job is queued. A later job's tag is handled by the later-job rule of "Framing
+  abort, or a later job, in its list or still queued, and the RE stream waits while its
+  list is empty and a job is queued. A later job's tag is handled by the later-job rule of "Framing
   errors", so every job ahead of it completes with all its PRBs erased, with one framing
   event on that stream;
 * every RE of an ended job that was already accepted leaves the output stream once;
