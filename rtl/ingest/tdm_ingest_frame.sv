@@ -187,6 +187,22 @@ module tdm_ingest_frame
               job_active_next = !ends_job(next_prb, last_prb);
               state_next = ST_DRAIN;
             end
+          end else if (beat_prb == next_prb && beat.last) begin
+            // A PRB that ends on its first beat is erased, and the stream drains
+            fault = 1'b1;
+            cmd_valid = 1'b1;
+            cmd_kind = CMD_FILL;
+            cmd_prb = beat_prb;
+            cmd_prb_end = beat_prb;
+            cmd_first = (beat_prb == job.first_prb);
+            cmd_last = ends_job(beat_prb, last_prb);
+            if (cmd_ready) begin
+              beat_ready = 1'b1;
+              first_pending_next = 1'b0;
+              next_prb_next = beat_prb + PRB_W'(1);
+              job_active_next = !ends_job(beat_prb, last_prb);
+              state_next = ST_DRAIN;
+            end
           end else if (beat_prb == next_prb) begin
             cmd_valid = 1'b1;
             cmd_kind = CMD_OPEN;

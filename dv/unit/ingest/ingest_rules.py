@@ -287,6 +287,15 @@ def apply_rules(jobs, beats, beats_per_prb):
             fail()
             for prb in range(expected, beat.prb):
                 emit(prb, None)
+
+        # A PRB that ends on its first beat is erased
+        if beat.last:
+            fail()
+            emit(beat.prb, None)
+            expected = beat.prb + 1
+            end_if_done()
+            draining = True
+            continue
         current = beat.prb
         current_words = [beat.data]
         if beats_per_prb == 1:

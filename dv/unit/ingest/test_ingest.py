@@ -542,6 +542,8 @@ def corrupt(kind, rng, jobs, beats_per_prb):
                 chunk[0].soj = 1
                 chunk[0].tag = jobs[3].tag
                 chunk[0].prb = jobs[3].first_prb
+            elif target and kind == "sop_tlast":
+                chunk[0].last = 1
             beats.extend(chunk)
     # A missing tlast must still end the stream with tlast
     if not beats[-1].last:
@@ -550,7 +552,8 @@ def corrupt(kind, rng, jobs, beats_per_prb):
 
 
 FAULTS = ["early_tlast", "missing_tlast", "dropped_beat", "wrong_prb", "skipped_prb", "wrong_tag",
-          "soj_mid_job", "job_ahead", "stray_sop", "stray_soj_unknown", "stray_soj_current", "soj_later"]
+          "soj_mid_job", "job_ahead", "stray_sop", "stray_soj_unknown", "stray_soj_current", "soj_later",
+          "sop_tlast"]
 
 # Erased PRBs of the faulty stream as (tag, PRB), written out by hand for the start-of-job cases
 ERASED_BY_HAND = {
@@ -558,6 +561,7 @@ ERASED_BY_HAND = {
     "stray_soj_unknown": {(0x41, 21)},
     "stray_soj_current": {(0x41, 21)},
     "soj_later": {(0x41, 21), (0x41, 22), (0x42, 50), (0x42, 51)},
+    "sop_tlast": {(0x41, 21)},
 }
 
 
@@ -598,8 +602,8 @@ async def framing_case(dut, stream, kind, seed):
         assert erased == ERASED_BY_HAND[kind], (f"erased PRBs {sorted(erased)}, "
                                                 f"expected {sorted(ERASED_BY_HAND[kind])}")
         assert {tag for tag, _, _ in units} == {job.tag for job in jobs}, "a job never left the stream"
-    if kind.startswith("stray_soj"):
-        assert env.events[ev_faulty] == 1, f"{env.events[ev_faulty]} framing events for one stray beat"
+    if kind.startswith("stray_soj") or kind == "sop_tlast":
+        assert env.events[ev_faulty] == 1, f"{env.events[ev_faulty]} framing events for one faulty beat"
     dut._log.info("%s on the %s stream: %d/%d PRBs erased (ch/re), %d events, outputs match", kind, stream,
                   erased_ch, erased_re, env.events[ev_faulty])
 
