@@ -3,6 +3,7 @@ rtl/if/tdm_bank_load_if.sv
 rtl/if/tdm_chan_rd_if.sv
 rtl/if/tdm_ctl_if.sv
 rtl/if/tdm_pre_if.sv
+rtl/if/tdm_start_if.sv
 rtl/if/tdm_state_rd_if.sv
 rtl/if/tdm_state_wr_if.sv
 rtl/if/tdm_stream_if.sv

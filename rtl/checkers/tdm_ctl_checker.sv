@@ -31,6 +31,7 @@ module tdm_ctl_checker
   input logic                       record_arrived,
   input logic                       record_lost,
   input logic                       push_accept,
+  input logic [COUNT_W-1:0]         held_remove,
   input logic [COUNT_W-1:0]         queue_count,
   input logic [COUNT_W-1:0]         run_count,
   input logic [COUNT_W-1:0]         ring_count,
@@ -108,6 +109,11 @@ module tdm_ctl_checker
   a_abort_single : assert property (@(posedge clk) disable iff (!rst_n)
     abort_pulse |=> !abort_pulse)
   else $error("abort longer than one cycle");
+
+  // Jobs started by held beats leave the queue alone
+  a_remove_alone : assert property (@(posedge clk) disable iff (!rst_n)
+    held_remove != '0 |-> !push_accept && !job_valid && held_remove <= queue_count)
+  else $error("%0d held starts removed beside a push or a pop, or past the queue", held_remove);
 
   // Reservation keeps every count within the ring
   a_outstanding : assert property (@(posedge clk) disable iff (!rst_n)
@@ -191,6 +197,7 @@ bind tdm_ctl tdm_ctl_checker u_ctl_checker (
   .record_arrived (record_arrived),
   .record_lost    (record_lost),
   .push_accept    (push_accept),
+  .held_remove    (held_remove),
   .queue_count    (queue_count),
   .run_count      (run_count),
   .ring_count     (ring_count),

@@ -38,7 +38,8 @@ module tdm_ctl
   tdm_ctl_if.ctl                   state_ctl,
   tdm_ctl_if.ctl                   search_ctl,
   tdm_ctl_if.ctl                   llr_ctl,
-  tdm_ctl_if.ctl                   out_ctl
+  tdm_ctl_if.ctl                   out_ctl,
+  tdm_start_if.ctl                 ingest_start
 );
 
   localparam int unsigned COUNT_W = $clog2(JOB_QUEUE_DEPTH + 1);
@@ -82,6 +83,8 @@ module tdm_ctl
   logic abort_write;
   logic flush_write;
   logic abort_pulse;
+  logic flush_pulse;
+  logic [COUNT_W-1:0] held_remove;
   logic [2:0] inject_pulse;
 
   tdm_job_t head_job;
@@ -258,12 +261,19 @@ module tdm_ctl
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       abort_pulse <= 1'b0;
+      flush_pulse <= 1'b0;
       inject_pulse <= '0;
     end else begin
       abort_pulse <= abort_write;
+      flush_pulse <= flush_write;
       inject_pulse <= write_to(write_en, write_word, A_INJECT) ? write_data[2:0] : '0;
     end
   end
+
+  // Remove the queued jobs whose start-of-job beats tdm_ingest held when the abort took effect.
+  // tdm_ingest registers the count, so it is read in the cycle after the write, while the queue
+  // still waits for the abort and takes neither a push nor a pop.
+  assign held_remove = (abort_pulse && !flush_pulse) ? ingest_start.held_starts : '0;
 
   // Job queue, closed to tdm_ingest while an abort takes effect
   assign job_valid = (queue_count != '0) && !abort_write && !abort_pulse;
@@ -281,6 +291,7 @@ module tdm_ctl
     .retire      (record_retire),
     .abort       (abort_write),
     .flush       (flush_write),
+    .remove      (held_remove),
     .head_job    (head_job),
     .queue_valid (queue_valid),
     .queue_tag   (queue_tag),
@@ -301,7 +312,7 @@ module tdm_ctl
   assign record_write = record_arrived && !record_lost;
   assign record_retire = record_arrived && (run_count != '0);
   assign ring_pop = write_to(write_en, write_word, A_REC_POP);
-  assign flush_count = flush_write ? queue_count : '0;
+  assign flush_count = flush_write ? queue_count : held_remove;
 
   tdm_ctl_ring u_ring (
     .clk          (clk),

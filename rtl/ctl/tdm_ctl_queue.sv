@@ -15,6 +15,7 @@ module tdm_ctl_queue
   input  logic                                    retire,
   input  logic                                    abort,
   input  logic                                    flush,
+  input  logic [COUNT_W-1:0]                      remove,
 
   output tdm_job_t                                head_job,
   output logic [JOB_QUEUE_DEPTH-1:0]              queue_valid,
@@ -37,6 +38,8 @@ module tdm_ctl_queue
   logic [JOB_QUEUE_DEPTH-1:0] running_next;
   logic [JOB_QUEUE_DEPTH-1:0] flush_mask;
   logic [JOB_QUEUE_DEPTH-1:0] push_mask;
+  logic [COUNT_W-1:0] drop_count;
+  tdm_job_t shifted_job[JOB_QUEUE_DEPTH];
 
   // Queue outputs, index 0 is the head
   assign head_job = queue_job[0];
@@ -49,7 +52,20 @@ module tdm_ctl_queue
     end
   end
 
-  // Shift on pop, write behind the last valid entry
+  // Entries after the removal of the first jobs
+  always_comb begin
+    for (int i = 0; i < JOB_QUEUE_DEPTH; i++) begin
+      shifted_job[i] = queue_job[i];
+      for (int k = 1; i + k < JOB_QUEUE_DEPTH; k++) begin
+        if (remove == COUNT_W'(k)) begin
+          shifted_job[i] = queue_job[i+k];
+        end
+      end
+    end
+  end
+
+  // Shift on pop or removal, write behind the last valid entry. A removal never meets a push or
+  // a pop, because it comes only in the cycle after an abort write.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < JOB_QUEUE_DEPTH; i++) begin
@@ -61,6 +77,8 @@ module tdm_ctl_queue
           queue_job[i] <= push_job;
         end else if (pop && i < JOB_QUEUE_DEPTH - 1) begin
           queue_job[i] <= queue_job[i+1];
+        end else if (remove != '0) begin
+          queue_job[i] <= shifted_job[i];
         end
       end
     end
@@ -73,7 +91,7 @@ module tdm_ctl_queue
     end else if (flush) begin
       queue_count <= '0;
     end else begin
-      queue_count <= queue_count + COUNT_W'(push) - COUNT_W'(pop);
+      queue_count <= queue_count + COUNT_W'(push) - COUNT_W'(pop) - remove;
     end
   end
 
@@ -127,9 +145,10 @@ module tdm_ctl_queue
     if (push) begin
       push_mask[push_job.seq] = 1'b1;
     end
+    drop_count = flush ? queue_count : remove;
     flush_mask = '0;
     for (int i = 0; i < JOB_QUEUE_DEPTH; i++) begin
-      if (flush && COUNT_W'(i) < queue_count) begin
+      if (COUNT_W'(i) < drop_count) begin
         flush_mask[queue_job[i].seq] = 1'b1;
       end
     end

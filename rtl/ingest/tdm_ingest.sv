@@ -25,10 +25,12 @@ module tdm_ingest
     tdm_stream_if.dst     chan_free_i,
     output tdm_chan_oldest_t chan_oldest,
     tdm_stream_if.src     re_o,
-    tdm_ctl_if.unit       ctl
+    tdm_ctl_if.unit       ctl,
+    tdm_start_if.unit     start
 );
 
   localparam int unsigned JOBS_COUNT_W = $clog2(STARTED_JOBS + 1);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(JOB_QUEUE_DEPTH + 1);
 
   // Input buffers
   logic ch_in_ready;
@@ -39,6 +41,25 @@ module tdm_ingest
   logic re_beat_valid;
   logic re_beat_ready;
   tdm_beat_t re_beat;
+
+  // Beats dropped at an abort
+  logic ch_take;
+  logic ch_out_ready;
+  logic ch_frame_valid;
+  logic [1:0] ch_old_beats;
+  logic [1:0] ch_drop_left;
+  logic re_out_ready;
+  logic re_frame_valid;
+  logic [1:0] re_old_beats;
+  logic [1:0] re_drop_left;
+
+  // Queued jobs started by held channel beats
+  logic ch_beat_start;
+  logic ch_taken_start;
+  logic [TAG_W-1:0] ch_taken_tag;
+  logic [JOB_QUEUE_DEPTH-1:0] held_match;
+  logic [QUEUE_COUNT_W-1:0] held_starts_next;
+  logic [QUEUE_COUNT_W-1:0] held_starts;
 
   // Channel framing
   logic [TAG_W-1:0] ch_tag;
@@ -107,7 +128,7 @@ module tdm_ingest
       .in_ready(ch_in_ready),
       .in_data({s_axis_ch_tuser, s_axis_ch_tdata, s_axis_ch_tlast}),
       .out_valid(ch_beat_valid),
-      .out_ready(ch_beat_ready),
+      .out_ready(ch_out_ready),
       .out_data(ch_beat)
   );
 
@@ -120,12 +141,97 @@ module tdm_ingest
       .in_ready(re_in_ready),
       .in_data({s_axis_re_tuser, s_axis_re_tdata, s_axis_re_tlast}),
       .out_valid(re_beat_valid),
-      .out_ready(re_beat_ready),
+      .out_ready(re_out_ready),
       .out_data(re_beat)
   );
 
   assign s_axis_ch_tready = ch_in_ready && rst_n;
   assign s_axis_re_tready = re_in_ready && rst_n;
+
+  // Count the beats that each buffer held before this cycle and still holds after it. A full
+  // spare entry shows as a low in_ready.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ch_old_beats <= '0;
+      re_old_beats <= '0;
+    end else begin
+      ch_old_beats <= 2'(ch_beat_valid) + 2'(!ch_in_ready) - 2'(ch_beat_valid && ch_out_ready);
+      re_old_beats <= 2'(re_beat_valid) + 2'(!re_in_ready) - 2'(re_beat_valid && re_out_ready);
+    end
+  end
+
+  // Drop the beats held before the abort took effect, which is the cycle before ctl.abort. The
+  // framing blocks take no beat in the abort cycle, so the drop starts in the cycle after it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ch_drop_left <= '0;
+      re_drop_left <= '0;
+    end else if (ctl.abort) begin
+      ch_drop_left <= ch_old_beats;
+      re_drop_left <= re_old_beats;
+    end else begin
+      ch_drop_left <= ch_drop_left - 2'(ch_beat_valid && ch_drop_left != '0);
+      re_drop_left <= re_drop_left - 2'(re_beat_valid && re_drop_left != '0);
+    end
+  end
+
+  assign ch_frame_valid = ch_beat_valid && ch_drop_left == '0;
+  assign re_frame_valid = re_beat_valid && re_drop_left == '0;
+  assign ch_out_ready = ch_beat_ready || ch_drop_left != '0;
+  assign re_out_ready = re_beat_ready || re_drop_left != '0;
+
+  // Keep the start flag and tag of the last channel beat taken, which is the spare entry's beat
+  // whenever that entry is full
+  assign ch_take = s_axis_ch_tvalid && s_axis_ch_tready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ch_taken_start <= 1'b0;
+      ch_taken_tag   <= '0;
+    end else if (ch_take) begin
+      ch_taken_start <= s_axis_ch_tuser[0] && s_axis_ch_tuser[1];
+      ch_taken_tag   <= s_axis_ch_tuser[2+PRB_W+:TAG_W];
+    end
+  end
+
+  // Match the held start-of-job beats against the queue. A beat with the tag of entry i has
+  // started entries 0 to i, so the count is one past the highest match.
+  assign ch_beat_start = ch_beat_valid && ch_beat.user[0] && ch_beat.user[1];
+
+  always_comb begin
+    held_match = '0;
+    for (int unsigned index = 0; index < JOB_QUEUE_DEPTH; index++) begin
+      if (ctl.queue_valid[index]) begin
+        if (ch_beat_start && ch_tag == ctl.queue_tag[index]) begin
+          held_match[index] = 1'b1;
+        end
+        if (!ch_in_ready && ch_taken_start && ch_taken_tag == ctl.queue_tag[index]) begin
+          held_match[index] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    held_starts_next = '0;
+    for (int unsigned index = 0; index < JOB_QUEUE_DEPTH; index++) begin
+      if (held_match[index]) begin
+        held_starts_next = QUEUE_COUNT_W'(index + 1);
+      end
+    end
+  end
+
+  // Registered, so that tdm_ctl reads in the abort cycle the count of the cycle in which the
+  // abort took effect
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_starts <= '0;
+    end else begin
+      held_starts <= held_starts_next;
+    end
+  end
+
+  assign start.held_starts = held_starts;
 
   // Queued jobs that each stream may start
   always_comb begin
@@ -158,7 +264,7 @@ module tdm_ingest
   ) u_ch_frame (
       .clk(clk),
       .rst_n(rst_n),
-      .beat_valid(ch_beat_valid),
+      .beat_valid(ch_frame_valid),
       .beat_ready(ch_beat_ready),
       .beat(ch_beat),
       .beat_tag(ch_tag),
@@ -233,7 +339,7 @@ module tdm_ingest
   ) u_re_frame (
       .clk(clk),
       .rst_n(rst_n),
-      .beat_valid(re_beat_valid),
+      .beat_valid(re_frame_valid),
       .beat_ready(re_beat_ready),
       .beat(re_beat),
       .beat_tag(re_tag),

@@ -74,6 +74,7 @@ module tdm_top
   tdm_ctl_if search_ctl ();
   tdm_ctl_if llr_ctl ();
   tdm_ctl_if out_ctl ();
+  tdm_start_if ingest_start ();
 
   tdm_ctl u_ctl (
     .clk            (clk),
@@ -106,7 +107,8 @@ module tdm_top
     .state_ctl      (state_ctl),
     .search_ctl     (search_ctl),
     .llr_ctl        (llr_ctl),
-    .out_ctl        (out_ctl)
+    .out_ctl        (out_ctl),
+    .ingest_start   (ingest_start)
   );
 
   tdm_ingest u_ingest (
@@ -128,7 +130,8 @@ module tdm_top
     .chan_free_i      (chan_free_link),
     .chan_oldest      (chan_oldest),
     .re_o             (re_link),
-    .ctl              (ingest_ctl)
+    .ctl              (ingest_ctl),
+    .start            (ingest_start)
   );
 
   tdm_qr u_qr (

@@ -69,7 +69,8 @@ module tdm_ctl_gate_reset_tb;
     .event_hit      ('0),
     .event_info     ('0),
     .busy           ('0),
-    .prb_done       ('0)
+    .prb_done       ('0),
+    .held_starts    ('0)
   );
 
   initial begin

@@ -46,12 +46,14 @@ module tdm_ctl_tb_top
   input  logic [UNITS-1:0][NUM_EVENTS-1:0]      event_hit,
   input  logic [UNITS-1:0][INFO_W-1:0]          event_info,
   input  logic [UNITS-1:0]                      busy,
-  input  logic [UNITS-1:0]                      prb_done
+  input  logic [UNITS-1:0]                      prb_done,
+  input  logic [$clog2(JOB_QUEUE_DEPTH+1)-1:0]  held_starts
 );
 
   tdm_stream_if #(.T(tdm_job_t)) job_link ();
   tdm_stream_if #(.T(tdm_record_t)) record_link ();
   tdm_ctl_if unit_ctl[UNITS] ();
+  tdm_start_if start_link ();
 
   assign job_valid = job_link.valid;
   assign job_data = job_link.data;
@@ -61,6 +63,7 @@ module tdm_ctl_tb_top
   assign record_ready = record_link.ready;
   assign queue_valid = unit_ctl[0].queue_valid;
   assign queue_tag = unit_ctl[0].queue_tag;
+  assign start_link.held_starts = held_starts;
 
   // Flat view of every sideband
   for (genvar u = 0; u < UNITS; u++) begin : g_unit
@@ -105,7 +108,8 @@ module tdm_ctl_tb_top
     .state_ctl      (unit_ctl[3]),
     .search_ctl     (unit_ctl[4]),
     .llr_ctl        (unit_ctl[5]),
-    .out_ctl        (unit_ctl[6])
+    .out_ctl        (unit_ctl[6]),
+    .ingest_start   (start_link)
   );
 
 endmodule

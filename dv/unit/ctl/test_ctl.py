@@ -37,7 +37,7 @@ IDLE_INPUTS = {
     "s_axil_wdata": 0, "s_axil_wstrb": 0xF, "s_axil_bready": 0, "s_axil_arvalid": 0,
     "s_axil_araddr": 0, "s_axil_arprot": 0, "s_axil_rready": 0, "job_ready": 0,
     "record_valid": 0, "record_data": 0, "event_hit": 0, "event_info": 0, "busy": 0,
-    "prb_done": 0,
+    "prb_done": 0, "held_starts": 0,
 }
 
 
@@ -1100,3 +1100,51 @@ async def test_abort_response(dut):
     assert trace[first_ended][1] == 1 << job["seq"], f"ended {trace[first_ended][1]:#x}"
     assert first_b == first_ended + 1, f"B at {first_b}, ended at {first_ended}"
     assert not any(entry[2] for entry in trace), "register port took a write before B was accepted"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+@cocotb.parametrize(flush=[False, True])
+async def test_abort_held_starts(dut, flush):
+    """Queued jobs that tdm_ingest reports in held_starts in the abort cycle leave the queue with
+    ABORTED records at once, in queue order. With flush every queued job leaves instead."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(1313 + flush)
+    descs = [good_desc(rng, tag=0x30 + index) for index in range(5)]
+    for d in descs:
+        await bench.push(d)
+    running = await bench.pop_job()
+    queued = descs[1:]
+
+    # held_starts outside an abort removes nothing
+    dut.held_starts.value = 2
+    await ClockCycles(dut.clk, 20)
+    status = await bench.status()
+    assert status["queued"] == 4 and status["records"] == 0, f"{status}"
+
+    bench.log.info("abort%s with held_starts 2", " and flush" if flush else "")
+    await bench.write_ok(CONTROL, 3 if flush else 1)
+    dut.held_starts.value = 0
+    status = await bench.status()
+    removed = queued if flush else queued[:2]
+    kept = [] if flush else queued[2:]
+    assert status["queued"] == len(kept) and status["running"] == 1, f"{status}"
+    assert status["records"] == len(removed), f"{status}"
+    got = []
+    while (record := await bench.read_record()) is not None:
+        got.append(record)
+        await bench.write_ok(REC_POP, 0)
+    assert [(r["tag"], r["status"]) for r in got] == [(d["tag"], STATUS_ABORTED) for d in removed], \
+        f"records {got}"
+    assert all(r["re_count"] == 0 and r["erased_count"] == 0 for r in got), "removed job has counts"
+    assert bench.unit_field("ended", UNIT_INGEST, 16) == 1 << running["seq"], "ended vector"
+
+    # The removed tags are free again, and the kept jobs start in order
+    again = dict(removed[0])
+    result = await bench.push(again)
+    assert result & 0xF == 0, f"push of a removed tag answered {result:#x}"
+    for d in kept + [again]:
+        job = await bench.pop_job()
+        assert job["tag"] == d["tag"], f"job {job['tag']:#x} started, expected {d['tag']:#x}"
+    bench.log.info("%d jobs removed with ABORTED records, %d kept and started in order", len(removed),
+                   len(kept))

@@ -24,6 +24,7 @@ module tdm_ingest_gate_reset_tb;
   logic [TAG_W+PRB_W-1:0] event_info;
   logic busy;
   logic prb_done;
+  logic [$clog2(JOB_QUEUE_DEPTH+1)-1:0] held_starts;
 
   always #1 clk = !clk;
 
@@ -67,7 +68,8 @@ module tdm_ingest_gate_reset_tb;
     .event_hit        (event_hit),
     .event_info       (event_info),
     .busy             (busy),
-    .prb_done         (prb_done)
+    .prb_done         (prb_done),
+    .held_starts      (held_starts)
   );
 
   initial begin
@@ -83,10 +85,10 @@ module tdm_ingest_gate_reset_tb;
     repeat (CHECK_CYCLES) begin
       @(negedge clk);
       if ($isunknown({s_axis_ch_tready, s_axis_re_tready, job_ready, prb_valid, chan_gnt, chan_rvalid,
-                      chan_perr, free_ready, re_valid, event_hit, busy, prb_done})) begin
-        $error("gate reset: unknown control output at %0t: ch %b re %b job %b prb %b gnt %b rvalid %b perr %b free %b re_valid %b events %b busy %b done %b",
+                      chan_perr, free_ready, re_valid, event_hit, busy, prb_done, held_starts})) begin
+        $error("gate reset: unknown control output at %0t: ch %b re %b job %b prb %b gnt %b rvalid %b perr %b free %b re_valid %b events %b busy %b done %b held %b",
                $time, s_axis_ch_tready, s_axis_re_tready, job_ready, prb_valid, chan_gnt, chan_rvalid,
-               chan_perr, free_ready, re_valid, event_hit, busy, prb_done);
+               chan_perr, free_ready, re_valid, event_hit, busy, prb_done, held_starts);
         unknown++;
       end
     end

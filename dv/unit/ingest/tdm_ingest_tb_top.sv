@@ -51,7 +51,8 @@ module tdm_ingest_tb_top
     output logic [           NUM_EVENTS-1:0] event_hit,
     output logic [          TAG_W+PRB_W-1:0] event_info,
     output logic                             busy,
-    output logic                             prb_done
+    output logic                             prb_done,
+    output logic [$clog2(JOB_QUEUE_DEPTH+1)-1:0] held_starts
 );
 
   tdm_stream_if #(.T(tdm_job_t)) job_link ();
@@ -64,6 +65,7 @@ module tdm_ingest_tb_top
   tdm_stream_if #(.T(tdm_re_t)) re_link ();
   tdm_chan_rd_if chan_link ();
   tdm_ctl_if ctl_link ();
+  tdm_start_if start_link ();
 
   // Flat signals to the links
   assign job_link.valid = job_valid;
@@ -100,6 +102,7 @@ module tdm_ingest_tb_top
   assign event_info = ctl_link.event_info;
   assign busy = ctl_link.busy;
   assign prb_done = ctl_link.prb_done;
+  assign held_starts = start_link.held_starts;
 
   tdm_ingest u_ingest (
       .clk             (clk),
@@ -120,7 +123,8 @@ module tdm_ingest_tb_top
       .chan_free_i     (free_link),
       .chan_oldest     (oldest),
       .re_o            (re_link),
-      .ctl             (ctl_link)
+      .ctl             (ctl_link),
+      .start           (start_link)
   );
 
 endmodule

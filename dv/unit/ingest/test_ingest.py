@@ -14,6 +14,7 @@ from ingest_rules import (
     JOB_FIELDS,
     PRB_BEATS_RE,
     PRB_INFO_FIELDS,
+    RE_BEATS,
     RE_FIELDS,
     RE_PER_PRB,
     ChannelEntries,
@@ -73,6 +74,7 @@ class Env:
         self.auto_free = True
         self.free_after_res = False
         self.record_delay = 0
+        self.record_limit = None
         self.seq_counter = 0
         self.cycle = 0
         self.oldest_checks = 0
@@ -99,7 +101,20 @@ class Env:
         self.collisions = 0
         self.wait = 0
         self.longest_wait = 0
-        self.abort_now = False
+        self.abort_requests = []
+        self.abort_write = False
+        self.abort_flush = False
+        self.next_abort_cycle = 0
+        self.pulse_now = False
+        self.pulse_cycle = None
+        self.pulses = 0
+        self.held_expected = 0
+        self.held_checks = 0
+        self.held_errors = []
+        self.port_started = set()
+        self.removed = []
+        self.stop_after = {"ch": None, "re": None}
+        self.taken = {"ch": 0, "re": 0}
         self.inject_now = 0
         self.reset_transfers = 0
         self.first_beat_cycle = None
@@ -171,10 +186,27 @@ class Env:
             _, seq = self.records_due.pop(0)
             self.closed.add(seq)
             self.ended.discard(seq)
-        self.aborted = self.abort_now
-        if self.abort_now:
+
+        # Abort write as tdm_ctl takes it. The queue offers no job in the write cycle and the next,
+        # the units see the abort in the next, and the register port takes the next write no
+        # sooner than four cycles after the first.
+        pulse = self.abort_write
+        self.abort_write = False
+        if not pulse and self.abort_requests and self.cycle >= self.next_abort_cycle:
+            self.abort_flush = self.abort_requests.pop(0)
+            self.abort_write = True
+            self.next_abort_cycle = self.cycle + 4
+            self.held_expected = self.port_started_count()
+        self.aborted = pulse
+        self.pulse_now = pulse
+        if pulse:
+            self.pulse_cycle = self.cycle
+            self.pulses += 1
+            if self.abort_flush:
+                self.queue = []
             self.ended |= {job.seq for job in self.started if job.seq not in self.closed}
-            self.log.info("abort, ended jobs %s", sorted(self.ended))
+            self.log.info("abort%s, ended jobs %s", " with flush" if self.abort_flush else "",
+                          sorted(self.ended))
             self.entries.abort(job.seq for job in self.started)
             self.oldest_pending = None
 
@@ -184,11 +216,10 @@ class Env:
                                  if key[0] not in self.ended}
             self.records_to_read = [record for record in self.records_to_read
                                     if record["seq"] not in self.ended]
-        dut.ctl_abort.value = int(self.abort_now)
-        self.abort_now = False
+        dut.ctl_abort.value = int(pulse)
         dut.inject.value = self.inject_now
         self.inject_now = 0
-        dut.job_valid.value = int(bool(self.queue))
+        dut.job_valid.value = int(bool(self.queue) and not (pulse or self.abort_write))
         dut.job_data.value = self.queue[0].packed() if self.queue else 0
         valid_bits = 0
         tags = 0
@@ -200,7 +231,8 @@ class Env:
         dut.ended.value = sum(1 << seq for seq in self.ended)
 
         # Sinks
-        dut.prb_ready.value = int(rng.random() < self.prb_ready_rate)
+        ready = rng.random() < self.prb_ready_rate
+        dut.prb_ready.value = int(ready and (self.record_limit is None or len(self.records) < self.record_limit))
         dut.re_ready.value = int(rng.random() < self.re_ready_rate)
 
         # Channel reader in the role of tdm_qr, a request stays up until it is granted
@@ -229,6 +261,15 @@ class Env:
             return
         if int(dut.s_axis_ch_tvalid.value) and int(dut.s_axis_ch_tready.value) and self.first_beat_cycle is None:
             self.first_beat_cycle = self.cycle
+        for stream, source in (("ch", self.ch_src), ("re", self.re_src)):
+            if int(getattr(dut, f"s_axis_{stream}_tvalid").value) and int(getattr(dut, f"s_axis_{stream}_tready").value):
+                self.transfers[f"{stream}_beat"] = int(getattr(dut, f"s_axis_{stream}_tuser").value)
+                self.taken[stream] += 1
+                # Pause the source before the next edge, so that it offers no further beat
+                if self.taken[stream] == self.stop_after[stream]:
+                    source.pause = True
+        if self.pulse_now:
+            self.check_held_starts()
         if int(dut.job_valid.value) and int(dut.job_ready.value):
             self.transfers["job"] = True
         if int(dut.prb_valid.value) and int(dut.prb_ready.value):
@@ -262,7 +303,10 @@ class Env:
             job = self.queue.pop(0)
             self.started.append(job)
             self.closed.discard(job.seq)
+            self.port_started.discard(job.seq)
             self.entries.job_started(job.seq)
+        if "ch_beat" in transfers:
+            self.channel_start(transfers["ch_beat"])
         if "prb" in transfers:
             record = unpack(PRB_INFO_FIELDS, transfers["prb"])
             record.update(unpack(JOB_FIELDS, record.pop("job")))
@@ -304,6 +348,66 @@ class Env:
                 self.records_due.sort()
             if len(self.tokens) % 1000 == 0:
                 self.log.info("%d RE tokens out", len(self.tokens))
+
+    def channel_start(self, user):
+        """A start-of-job beat taken by the channel port starts the queued job of its tag and every job
+        ahead of it, whether or not the unit has acted on the beat yet."""
+        if user & 3 != 3:
+            return
+        tag = (user >> 11) & 0xFF
+        tags = [job.tag for job in self.queue]
+        if tag in tags:
+            self.port_started |= {job.seq for job in self.queue[:tags.index(tag) + 1]}
+
+    def port_started_count(self):
+        """Queued jobs, from the head, that the channel port has started."""
+        count = 0
+        while count < len(self.queue) and self.queue[count].seq in self.port_started:
+            count += 1
+        later = [job.tag for job in self.queue[count:] if job.seq in self.port_started]
+        assert not later, f"jobs {later} started behind a job that was not"
+        return count
+
+    def check_held_starts(self):
+        """In the abort cycle, held_starts gives the queued jobs that the port had started when the
+        abort write took effect. tdm_ctl removes them unless the abort flushes the queue."""
+        held = int(self.dut.held_starts.value)
+        self.held_checks += 1
+        if held != self.held_expected:
+            message = (f"cycle {self.cycle}: held_starts {held} at the abort, the port transfers give "
+                       f"{self.held_expected}")
+            self.log.error(message)
+            self.held_errors.append(message)
+        if self.abort_flush:
+            return
+        removed = self.queue[:held]
+        self.queue = self.queue[held:]
+        self.removed += removed
+        self.port_started -= {job.seq for job in removed}
+        if removed:
+            self.log.info("abort removes queued jobs %s, started by beats the port took",
+                          [hex(job.tag) for job in removed])
+
+    def request_abort(self, flush=False):
+        self.abort_requests.append(flush)
+
+    async def abort(self, flush=False):
+        """Write an abort and return once the units have seen it, with the cycle of the abort."""
+        pulses = self.pulses + len(self.abort_requests) + int(self.abort_write) + 1
+        self.request_abort(flush)
+        while self.pulses < pulses:
+            await RisingEdge(self.dut.clk)
+        await RisingEdge(self.dut.clk)
+        return self.pulse_cycle
+
+    def stop_source(self, stream):
+        """Drop what a source still has to send, as an upstream does after an abort."""
+        source = self.ch_src if stream == "ch" else self.re_src
+        source.clear()
+        source._handle_reset(True)
+        source._handle_reset(False)
+        source.pause = False
+        self.stop_after[stream] = None
 
     def check_oldest(self):
         """Compare chan_oldest with the entries of the cycle before."""
@@ -400,6 +504,8 @@ class Env:
                 await ClockCycles(self.dut.clk, 20)
                 if not int(self.dut.busy.value):
                     self.assert_oldest()
+                    assert not self.held_errors, (f"{len(self.held_errors)} held_starts mismatches, first: "
+                                                  f"{self.held_errors[0]}")
                     return
         raise AssertionError(f"not idle after {limit} cycles: {len(self.tokens)}/{expected_tokens} tokens, "
                              f"{len(self.records)}/{expected_records} records, busy {int(self.dut.busy.value)}")
@@ -697,8 +803,9 @@ async def test_skip_long_job_two(dut):
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_skip_long_job_abort(dut):
-    """An abort while the erased PRBs of a skipped 24-PRB job are being filled. The kept start of
-    the later job starts that job after the abort, and every started job closes once."""
+    """An abort while the erased PRBs of a skipped 24-PRB job are being filled. The channel port
+    took the later job's start-of-job beat before the abort, so the abort ends that job too, and
+    every job that the channel stream started closes once."""
     env = await make_env(dut, 410)
     env.free_after_res = True
     env.re_ready_rate = 0.9
@@ -708,10 +815,8 @@ async def test_skip_long_job_abort(dut):
     live = env.new_job(0x3B, 100, 1)
     for job in jobs:
         env.push(job)
-    after_ch = job_beats(rng, after, CH_BEATS)
-    after_re = job_beats(rng, after, PRB_BEATS_RE)
-    ch_beats = job_beats(rng, before, CH_BEATS) + after_ch
-    re_beats = job_beats(rng, before, PRB_BEATS_RE) + job_beats(rng, skipped, PRB_BEATS_RE) + after_re
+    ch_beats = job_beats(rng, before, CH_BEATS) + job_beats(rng, after, CH_BEATS)
+    re_beats = job_beats(rng, before, PRB_BEATS_RE) + job_beats(rng, skipped, PRB_BEATS_RE)
     cocotb.start_soon(env.send(env.ch_src, ch_beats))
     cocotb.start_soon(env.send(env.re_src, re_beats))
 
@@ -724,18 +829,15 @@ async def test_skip_long_job_abort(dut):
     at_abort = len(skipped_records())
     assert at_abort < SKIP_PRBS, "the skipped job was filled before the abort"
     assert skipped in env.started and after not in env.started, "jobs started other than the skipped one"
-    env.abort_now = True
-    await ClockCycles(dut.clk, 2)
+    await env.abort()
+    env.stop_source("ch")
+    env.stop_source("re")
     start = len(env.tokens)
-    dut._log.info("abort with %d of %d skipped records out, ended jobs %s", at_abort, SKIP_PRBS,
-                  sorted(env.ended))
+    dut._log.info("abort with %d of %d skipped records out, ended jobs %s, removed %s", at_abort, SKIP_PRBS,
+                  sorted(env.ended), [hex(job.tag) for job in env.removed])
     assert skipped.seq in env.ended, "skipped job not ended by the abort"
+    assert env.removed == [after], "the later job, whose start the port had taken, was not removed"
 
-    # Run the later job from its kept beat on both streams, then a fresh job
-    for _ in range(TIMEOUT_CYCLES):
-        await RisingEdge(dut.clk)
-        if len(tokens_of(env, after.seq, start)) >= after.prb_count * RE_PER_PRB and not env.ended:
-            break
     await finish_with_live_job(env, rng, live, start)
 
     # Check the skipped job's erased records, cut short by the abort, and its closing token
@@ -745,23 +847,17 @@ async def test_skip_long_job_abort(dut):
     for index, record in enumerate(records):
         assert record["prb"] == skipped.first_prb + index and record["erased"], \
             f"skipped record {index}: PRB {record['prb']} erased {record['erased']}"
-    counts = closing_counts(env, [before, skipped, after])
-    assert counts == {before.tag: 1, skipped.tag: 1, after.tag: 1}, f"closing tokens per job: {counts}"
+    counts = closing_counts(env, jobs)
+    assert counts == {before.tag: 1, skipped.tag: 1, after.tag: 0}, f"closing tokens per job: {counts}"
     check_ended_job(tokens_of(env, skipped.seq), skipped, True)
+    assert after not in env.started, "the removed job started after the abort"
+    assert not [record for record in env.records if record["seq"] == after.seq], "records of the removed job"
 
-    # Check the later job and the framing events against the rules
-    view = type("View", (), {})()
-    view.tokens = tokens_of(env, after.seq, start)
-    compare_tokens(view, apply_rules([after], after_re, PRB_BEATS_RE))
-    view.records = [record for record in env.records if record["seq"] == after.seq]
-    view.read_words = [item for item in env.read_words if item[0] == after.seq]
-    compare_records(view, apply_rules([after], after_ch, CH_BEATS))
-    events = apply_rules(jobs, ch_beats, CH_BEATS).events
-    assert env.events[EV_FRAMING_CH] == events, \
-        f"{env.events[EV_FRAMING_CH]} channel framing events, the rules give {events}"
+    # One framing event, for the skip
+    assert env.events[EV_FRAMING_CH] == 1, f"{env.events[EV_FRAMING_CH]} channel framing events"
     assert env.events[EV_FRAMING_RE] == 0, f"{env.events[EV_FRAMING_RE]} RE framing events"
-    dut._log.info("skipped job: %d erased records and one closing token, later job bit-exact after the abort",
-                  len(records))
+    dut._log.info("skipped job: %d erased records and one closing token, later job removed, next job "
+                  "bit-exact", len(records))
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
@@ -986,9 +1082,7 @@ async def test_oldest_abort_held(dut):
     assert oldest_now(env) == named(env.records[1]), "chan_oldest did not move to A's second PRB"
     zombies = {record["chan_entry"] for record in env.records[1:]}
 
-    env.abort_now = True
-    await RisingEdge(dut.clk)
-    abort_cycle = env.cycle
+    abort_cycle = await env.abort()
     dut._log.info("abort with A's entries %s held and one PRB open", sorted(zombies))
 
     # Start the next job while A's entries wait for its record
@@ -1085,9 +1179,7 @@ async def test_abort_streams_apart(dut):
     assert len(env.started) == 2, "channel stream did not reach job B"
     assert all(token["seq"] == job_a.seq for token in env.tokens)
     await ClockCycles(dut.clk, 200)
-    env.abort_now = True
-    await RisingEdge(dut.clk)
-    abort_cycle = env.cycle
+    abort_cycle = await env.abort()
     dut._log.info("abort with %d tokens of A out, channel side in B", len(env.tokens))
 
     # The rest of A and B arrives and is discarded, then C follows on both streams
@@ -1264,13 +1356,10 @@ async def test_abort_variants(dut, scenario):
             env.re_ready_rate = 0.0
             await ClockCycles(dut.clk, 300)
 
-    env.abort_now = True
-    if scenario == "flush":
-        env.queue = []
-    await ClockCycles(dut.clk, 3)
+    await env.abort(flush=scenario == "flush")
     if scenario == "twice":
         await ClockCycles(dut.clk, 5)
-        env.abort_now = True
+        await env.abort()
     dut._log.info("%s: abort with %d tokens out", scenario, len(env.tokens))
     if scenario == "backpressure":
         await ClockCycles(dut.clk, 300)
@@ -1356,10 +1445,9 @@ async def test_abort_twice(dut, gap):
         await RisingEdge(dut.clk)
         if len(env.tokens) >= 160 and len(env.started) >= 2:
             break
-    env.abort_now = True
+    env.request_abort()
     await ClockCycles(dut.clk, gap)
-    env.abort_now = True
-    await RisingEdge(dut.clk)
+    await env.abort()
     dut._log.info("second abort %d cycles after the first, %d jobs started, %d tokens out", gap,
                   len(env.started), len(env.tokens))
     started = list(env.started)
@@ -1411,8 +1499,7 @@ async def test_abort_closed_job(dut, scenario):
         await ClockCycles(dut.clk, 50)
         assert not any(token["last_of_job"] for token in env.tokens), "A closed before the abort"
 
-    env.abort_now = True
-    await ClockCycles(dut.clk, 2)
+    await env.abort()
     dut._log.info("%s: abort with ended jobs %s, %d tokens out", scenario, sorted(env.ended),
                   len(env.tokens))
     assert job_a.seq in env.ended, "A not ended by the abort"
@@ -1461,8 +1548,7 @@ async def test_abort_dropped_range(dut):
             break
     assert len(env.started) == 3, "channel stream did not start all three jobs"
     assert not env.tokens, "a token left while the output was held"
-    env.abort_now = True
-    await ClockCycles(dut.clk, 2)
+    await env.abort()
     dut._log.info("abort with ended jobs %s and the output held", sorted(env.ended))
     assert {job.seq for job in jobs} <= env.ended, "a started job was not ended by the abort"
     env.re_ready_rate = 0.8
@@ -1500,9 +1586,7 @@ async def test_abort_seq_reused(dut):
         if env.started and env.records and env.ch_src.idle():
             break
     assert env.started == [job_j], "channel stream did not start J"
-    env.abort_now = True
-    env.queue = []
-    await ClockCycles(dut.clk, 2)
+    await env.abort(flush=True)
     dut._log.info("abort with flush, ended jobs %s, %d jobs flushed", sorted(env.ended), len(flushed))
 
     # Wait for J's record, which frees its sequence number
@@ -1525,8 +1609,7 @@ async def test_abort_seq_reused(dut):
             break
     assert env.started[-1] is job_k, "channel stream did not start K"
     start = len(env.tokens)
-    env.abort_now = True
-    await ClockCycles(dut.clk, 2)
+    await env.abort()
     dut._log.info("second abort with K started on the channel stream, ended jobs %s", sorted(env.ended))
     assert job_k.seq in env.ended, "K not ended by the abort"
 
@@ -1539,3 +1622,91 @@ async def test_abort_seq_reused(dut):
     k_tokens = tokens_of_tag(env, job_k.tag)
     assert len(k_tokens) == 1 and k_tokens[0]["marker"], f"K left {len(k_tokens)} tokens, expected one marker"
     dut._log.info("J and K share sequence number %d and got one marker each", job_j.seq)
+
+
+RECOVERY_CYCLES = 2000
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_abort_held_start(dut):
+    """The channel port takes B's start-of-job beat while A's eight PRBs fill the channel buffer, and
+    an abort follows. B counts as started, so the abort ends it: the unit reports it in held_starts,
+    never starts it afterwards and goes idle."""
+    env = await make_env(dut, 360)
+    env.auto_free = False
+    env.re_ready_rate = 1.0
+    rng = random.Random(361)
+    job_a = env.new_job(0x6A, 20, 8)
+    job_b = env.new_job(0x6B, 40, 10)
+    live = env.new_job(0x6C, 60, 1)
+    for job in (job_a, job_b):
+        env.push(job)
+
+    # A whole and B's first beat on the channel stream, ten REs of A on the RE stream. The PRB
+    # records stop after five, so that A's last PRB waits to close with B's beat behind it.
+    env.prb_ready_rate = 1.0
+    env.record_limit = 5
+    env.stop_after["ch"] = job_a.prb_count * CH_BEATS + 1
+    env.stop_after["re"] = 10 * RE_BEATS
+    cocotb.start_soon(env.send(env.ch_src, job_beats(rng, job_a, CH_BEATS) + job_beats(rng, job_b, CH_BEATS)))
+    cocotb.start_soon(env.send(env.re_src, job_beats(rng, job_a, PRB_BEATS_RE)))
+    await wait_until(env, lambda: env.taken["ch"] == env.stop_after["ch"] and env.taken["re"] == 40,
+                     "A and B's start taken")
+    await ClockCycles(dut.clk, 122)
+    assert env.started == [job_a] and env.queue == [job_b], "B started or left the queue before the abort"
+    await env.abort()
+    env.stop_source("ch")
+    env.stop_source("re")
+    env.auto_free = True
+    env.record_limit = None
+    dut._log.info("abort with B's start-of-job beat taken, ended jobs %s, removed %s", sorted(env.ended),
+                  [hex(job.tag) for job in env.removed])
+
+    # Idle within the recovery time, with B never started
+    await wait_until(env, lambda: not env.ended and not int(dut.busy.value), "idle after the abort",
+                     limit=RECOVERY_CYCLES)
+    idle_cycles = env.cycle - env.pulse_cycle
+    assert job_b not in env.started, "B started after the abort"
+    assert env.removed == [job_b], f"removed {[hex(job.tag) for job in env.removed]}, expected B"
+
+    await finish_with_live_job(env, rng, live, len(env.tokens))
+    counts = closing_counts(env, [job_a, job_b])
+    assert counts == {job_a.tag: 1, job_b.tag: 0}, f"closing tokens per job: {counts}"
+    check_ended_job(tokens_of(env, job_a.seq), job_a, True)
+    assert not [record for record in env.records if record["seq"] == job_b.seq], "records of B"
+    dut._log.info("idle %d cycles after the abort, B removed and never started, next job bit-exact",
+                  idle_cycles)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_abort_held_re_start(dut):
+    """The RE port takes the start-of-job beat of a queued job that the channel stream has not
+    started, and an abort follows. The beat is discarded, so the job sent again on both streams
+    runs bit-exact with no framing event."""
+    env = await make_env(dut, 370)
+    rng = random.Random(371)
+    job = env.new_job(0x7A, 90, 1)
+    env.push(job)
+    env.stop_after["re"] = 2
+    cocotb.start_soon(env.send(env.re_src, job_beats(rng, job, PRB_BEATS_RE)))
+    await wait_until(env, lambda: env.taken["re"] == 2, "two RE beats taken")
+    await ClockCycles(dut.clk, 20)
+    assert not env.started, "job started without its channel data"
+    await env.abort()
+    env.stop_source("re")
+    assert env.queue == [job] and not env.removed, "the job left the queue at the abort"
+    dut._log.info("abort with the RE stream's start-of-job beat held, job still queued")
+
+    # Send the job again with new samples on both streams
+    ch_beats = job_beats(rng, job, CH_BEATS)
+    re_beats = job_beats(rng, job, PRB_BEATS_RE)
+    ch_result = apply_rules([job], ch_beats, CH_BEATS)
+    re_result = apply_rules([job], re_beats, PRB_BEATS_RE)
+    cocotb.start_soon(env.send(env.ch_src, ch_beats))
+    cocotb.start_soon(env.send(env.re_src, re_beats))
+    await env.wait_idle(RE_PER_PRB, 1)
+    compare_records(env, ch_result)
+    compare_tokens(env, re_result)
+    assert env.events[EV_FRAMING_CH] == 0 and env.events[EV_FRAMING_RE] == 0, \
+        f"framing events {env.events[EV_FRAMING_CH]} and {env.events[EV_FRAMING_RE]}"
+    dut._log.info("job sent again after the abort: %d REs bit-exact, no framing event", len(env.tokens))
