@@ -131,7 +131,7 @@ module tdm_ingest_frame
           end else if (!head_valid) begin
             // A start with no job queued is dropped silently
             beat_ready = !head_pending;
-          end else if (beat_tag == head_job.tag || (!hunt && later_match)) begin
+          end else if (beat_tag == head_job.tag || later_match) begin
             // A later job's tag starts the job ahead of it at once, erases all of it and keeps
             // the beat. Its erased records hold channel entries, which only its REs can free once
             // it has started, so a long job would otherwise wait for entries forever.

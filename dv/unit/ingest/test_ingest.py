@@ -1624,6 +1624,60 @@ async def test_abort_seq_reused(dut):
     dut._log.info("J and K share sequence number %d and got one marker each", job_j.seq)
 
 
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_abort_restart_later_job(dut):
+    """After an abort, each stream restarts on the start-of-job beat of a queued job behind the head.
+    The job ahead completes with all its PRBs erased on both streams, and the tagged job runs
+    bit-exact."""
+    env = await make_env(dut, 350)
+    env.re_ready_rate = 1.0
+    rng = random.Random(351)
+    job_a = env.new_job(0x5A, 10, 2)
+    job_b = env.new_job(0x5B, 30, 1)
+    job_c = env.new_job(0x5C, 50, 1)
+    jobs = [job_a, job_b, job_c]
+    for job in jobs:
+        env.push(job)
+    cocotb.start_soon(env.send(env.ch_src, job_beats(rng, job_a, CH_BEATS)))
+    cocotb.start_soon(env.send(env.re_src, job_beats(rng, job_a, PRB_BEATS_RE)))
+    await wait_until(env, lambda: len(env.tokens) >= 10, "ten REs of A out")
+    await env.abort()
+    env.stop_source("ch")
+    env.stop_source("re")
+    assert env.started == [job_a] and env.queue == [job_b, job_c], "B and C not queued at the abort"
+    dut._log.info("abort with %d REs of A out, B and C queued, only C sent after it", len(env.tokens))
+
+    # Only C follows, from its start-of-job beat on each stream
+    start = len(env.tokens)
+    ch_c = job_beats(rng, job_c, CH_BEATS)
+    re_c = job_beats(rng, job_c, PRB_BEATS_RE)
+    cocotb.start_soon(env.send(env.ch_src, ch_c))
+    cocotb.start_soon(env.send(env.re_src, re_c))
+    await wait_until(env, lambda: len(tokens_of(env, job_c.seq, start)) >= RE_PER_PRB and not env.ended,
+                     "C's REs out and every ended job closed")
+    await env.wait_idle(0, 0)
+
+    # B completes erased and C is bit-exact, as the later-job rule gives
+    ch_result = apply_rules([job_b, job_c], ch_c, CH_BEATS)
+    re_result = apply_rules([job_b, job_c], re_c, PRB_BEATS_RE)
+    later = {job_b.seq, job_c.seq}
+    view = type("View", (), {})()
+    view.tokens = [token for token in env.tokens[start:] if token["seq"] in later]
+    compare_tokens(view, re_result)
+    view.records = [record for record in env.records if record["seq"] in later]
+    view.read_words = [item for item in env.read_words if item[0] in later]
+    compare_records(view, ch_result)
+    assert env.events[EV_FRAMING_CH] == ch_result.events == 1, \
+        f"{env.events[EV_FRAMING_CH]} channel framing events, the rules give {ch_result.events}"
+    assert env.events[EV_FRAMING_RE] == re_result.events == 1, \
+        f"{env.events[EV_FRAMING_RE]} RE framing events, the rules give {re_result.events}"
+    counts = closing_counts(env, jobs)
+    assert counts == {job_a.tag: 1, job_b.tag: 1, job_c.tag: 1}, f"closing tokens per job: {counts}"
+    check_ended_job(tokens_of(env, job_a.seq), job_a, True)
+    dut._log.info("B: %d erased REs, C: %d REs bit-exact, one framing event per stream",
+                  len(tokens_of(env, job_b.seq)), len(tokens_of(env, job_c.seq)))
+
+
 RECOVERY_CYCLES = 2000
 
 
