@@ -81,8 +81,8 @@ module tdm_ctl_checker
 
   // Nothing accepted while in reset
   a_ready_low_in_reset : assert property (@(posedge clk)
-    !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid)
-  else $error("register port active in reset");
+    !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid && !irq)
+  else $error("register port or irq active in reset");
 
   // One write and one read at a time
   a_one_write : assert property (@(posedge clk) disable iff (!rst_n)

@@ -59,6 +59,11 @@ module tdm_out_checker
     .data  (record_data)
   );
 
+  // Nothing offered in reset
+  a_low_in_reset : assert property (@(posedge clk)
+    !rst_n |-> !tvalid && !tlast)
+  else $error("tvalid or tlast high in reset");
+
   // Beat contents
   a_keep_low : assert property (@(posedge clk) disable iff (!rst_n)
     tvalid |-> tkeep != '0 && (tkeep & (tkeep + 1'b1)) == '0)

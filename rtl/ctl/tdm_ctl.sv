@@ -130,6 +130,7 @@ module tdm_ctl
   logic [IRQ_W-1:0] irq_status;
   logic [IRQ_W-1:0] irq_enable;
   logic [IRQ_W-1:0] irq_set;
+  logic irq_raised;
   logic idle;
   logic idle_before;
   logic units_busy;
@@ -419,7 +420,7 @@ module tdm_ctl
     if (!rst_n) begin
       irq_status <= '0;
       irq_enable <= '0;
-      irq <= 1'b0;
+      irq_raised <= 1'b0;
     end else begin
       if (write_to(write_en, write_word, A_IRQ_STATUS)) begin
         irq_status <= (irq_status & ~write_data[IRQ_W-1:0]) | irq_set;
@@ -429,9 +430,12 @@ module tdm_ctl
       if (write_to(write_en, write_word, A_IRQ_ENABLE)) begin
         irq_enable <= write_data[IRQ_W-1:0];
       end
-      irq <= |(irq_status & irq_enable);
+      irq_raised <= |(irq_status & irq_enable);
     end
   end
+
+  // Low throughout reset, like the ready and valid outputs
+  assign irq = rst_n && irq_raised;
 
   // Performance counters
   assign perf_clear = write_to(write_en, write_word, A_PERF_CLEAR);

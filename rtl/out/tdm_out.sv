@@ -111,6 +111,7 @@ module tdm_out
 
   logic out_valid;
   logic out_beat;
+  logic out_last;
   logic out_re_end;
   logic out_has_record;
   tdm_record_t out_record;
@@ -341,13 +342,14 @@ module tdm_out
   // Reset tlast with the valid bit so that it is known from reset on
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      m_axis_llr_tlast <= 1'b0;
+      out_last <= 1'b0;
     end else if (out_load) begin
-      m_axis_llr_tlast <= cur_final && cur_last_of_prb;
+      out_last <= cur_final && cur_last_of_prb;
     end
   end
 
   assign m_axis_llr_tvalid = rst_n && out_valid && out_beat;
+  assign m_axis_llr_tlast = rst_n && out_last;
 
   // Completion record once the job's last beat is taken
   always_ff @(posedge clk) begin

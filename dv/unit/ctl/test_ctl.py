@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from tdm_fields import CFG, JOB, RECORD, STATUS_ABORTED, pack, unpack
 
@@ -1100,6 +1100,31 @@ async def test_abort_response(dut):
     assert trace[first_ended][1] == 1 << job["seq"], f"ended {trace[first_ended][1]:#x}"
     assert first_b == first_ended + 1, f"B at {first_b}, ended at {first_ended}"
     assert not any(entry[2] for entry in trace), "register port took a write before B was accepted"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_reset_irq_low(dut):
+    """rst_n falls between two clock edges with irq high: irq is low at once."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(1212)
+    await bench.write_ok(IRQ_ENABLE, 0xF)
+    bad = good_desc(rng)
+    bad["layers"] = 0
+    result = await bench.push(bad)
+    assert result & 0xF == 6, f"push result {result:#x}"
+    await ClockCycles(dut.clk, 2)
+    await FallingEdge(dut.clk)
+    assert int(dut.irq.value) == 1, "irq not raised by the rejected push"
+    bench.log.info("irq high after a rejected push, rst_n falls")
+
+    dut.rst_n.value = 0
+    await ReadOnly()
+    assert int(dut.irq.value) == 0, "irq high with rst_n low before the edge"
+    await RisingEdge(dut.clk)
+    await bench.reset()
+    assert int(dut.irq.value) == 0
+    bench.log.info("irq low in the cycle in which rst_n fell")
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")

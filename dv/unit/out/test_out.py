@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from tdm_fields import RECORD, STATUS_ABORTED, STATUS_FLAGGED, STATUS_OK, pack_llr, unpack
 
@@ -496,3 +496,47 @@ async def test_abort_port_rule(dut, pattern):
         assert bench.first_cycles[kept] == answer_cycle + 1, "gap after the answer cycle"
     bench.log.info("%s: %d REs with LLRs, the first erased RE became valid in cycle %d", pattern, kept,
                    bench.first_cycles[kept])
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_reset_tlast_low(dut):
+    """rst_n falls between two clock edges while the last beat of a PRB waits on the port:
+    tvalid and tlast are low at once."""
+    rng = random.Random(1707)
+    bench = Bench(dut, rng)
+    await bench.start()
+    job = make_job(rng, 5, 0x5E)
+    bench.queue(make_tokens(rng, job, [3], erase_rate=0.0))
+
+    # Drive between edges: take every beat up to the one with tlast, then hold that one
+    offered = None
+    for _ in range(1000):
+        await FallingEdge(dut.clk)
+        held = int(dut.m_axis_llr_tvalid.value) and int(dut.m_axis_llr_tlast.value)
+        dut.m_axis_llr_tready.value = int(not held)
+        if held:
+            dut.llr_valid.value = 0
+            break
+        if offered is None and bench.pending:
+            offered = bench.pending.pop(0)
+        dut.llr_valid.value = int(offered is not None)
+        if offered is not None:
+            dut.llr_data.value = offered["encoded"]
+        await ReadOnly()
+        if offered is not None and int(dut.llr_ready.value):
+            offered = None
+    else:
+        raise AssertionError("no beat with tlast reached the port")
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    assert int(dut.m_axis_llr_tvalid.value) and int(dut.m_axis_llr_tlast.value), "last beat not held"
+    bench.log.info("last beat of the PRB held with tvalid and tlast high, rst_n falls")
+
+    dut.rst_n.value = 0
+    await ReadOnly()
+    tvalid = int(dut.m_axis_llr_tvalid.value)
+    tlast = int(dut.m_axis_llr_tlast.value)
+    assert not tvalid and not tlast, f"tvalid {tvalid} and tlast {tlast} with rst_n low before the edge"
+    await RisingEdge(dut.clk)
+    await bench.reset()
+    bench.log.info("tvalid and tlast low in the cycle in which rst_n fell")
