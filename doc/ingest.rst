@@ -152,8 +152,35 @@ The interface document leaves some choices to the design. You can rely on the fo
 Abort
 -----
 
-``abort`` ends every job held by the unit. Each stream then discards beats until a start-of-job
-beat with the tag of the queue head. The RE side finishes its work in this order:
+A job counts as started on the channel stream in the cycle in which the channel port takes its
+start-of-job beat, or the start-of-job beat of a later queued job that skips it, even when the
+beat still waits in the input buffer. Every cycle, the unit matches the start-of-job beats in
+the channel input buffer against the queue and registers on ``held_starts`` how many queued
+jobs, counted from the head, those beats have started. A beat with the tag of queue entry ``i``
+covers entries 0 to ``i``, and the largest count over the held beats is given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``start.held_starts``
+     - out, 5 bits
+     - queued jobs started by held channel beats, as counted in the cycle before
+
+The abort write takes effect one cycle before ``abort``. In the cycle of ``abort`` the count
+therefore names the jobs that the port had started when the write took effect. tdm_ctl removes
+them from the queue in that cycle and writes their ABORTED records, unless the abort flushes the
+queue anyway. The queue offers no job in either cycle, which keeps the count valid.
+
+``abort`` ends every job held by the unit. Each input buffer drops the beats that it held when the
+write took effect, in the two cycles after ``abort``, while the framing blocks see no beat. A beat
+taken in the cycle of the write or later is kept. Each stream then discards beats without an event
+until a start-of-job beat of a job that it may start. On the channel stream that is the queue head
+or a later queued job, and on the RE stream a job in the started-job FIFO or one still queued, as
+outside an abort (see "Framing details"). A later job's tag completes the jobs ahead of it with all
+their PRBs erased and logs a framing event. The RE side finishes its work in this order:
 
 1. A PRB that is already being sent on ``re_o`` is completed. Its remaining REs are erased.
 2. Complete PRBs in the queue leave as 144 erased tokens each, and the REs accepted of the PRB
@@ -190,7 +217,10 @@ Verification
 
 The testbench drives both streams with cocotbext-axi sources and plays tdm_ctl, tdm_qr and the
 front end around the unit. Expected records and tokens come from a Python model of the framing
-rules in the interface document.
+rules in the interface document. As tdm_ctl does, the testbench closes the queue in the cycle of
+the abort write and the next, and takes a second abort write no sooner than four cycles after the
+first. At every abort it checks ``held_starts`` against the jobs whose start-of-job beats the
+channel port had taken, and removes those jobs from its queue.
 
 .. list-table::
    :header-rows: 1
@@ -204,22 +234,24 @@ rules in the interface document.
      - early and missing ``tlast``, a dropped beat, a repeated and a skipped PRB number, an unknown
        tag on a job's first beat, a start of job in mid-job with the next job's tag, with a later
        job's tag, with an unknown tag and with the current job's tag, a later job's tag on a job's
-       first beat and a stray ``sop`` on each stream (DR-06, DR-07, and a bad start-of-job beat
-       that must not block the queue)
+       first beat, a stray ``sop`` and ``tlast`` on the first beat of a PRB on each stream (DR-06,
+       DR-07, and a bad start-of-job beat that must not block the queue)
    * - ``ingest_errors``
      - parity injection into both buffers, reads that meet stream writes on their bank, reads that
        wait while every odd PRB is missing and only one bank is written, abort with
        the streams in different jobs (DR-09), reset in mid-traffic with a beat taken in the first
        cycle after reset
    * - ``ingest_abort``
-     - two aborts 1 to 40 cycles apart, an abort after a job's closing token has left but before its
-       record is written, and an abort while a job's erased last PRB waits behind its data, each
-       with exactly one ``last_of_job`` token per started job
+     - two aborts requested 1 to 40 cycles apart, an abort after a job's closing token has left but
+       before its record is written, and an abort while a job's erased last PRB waits behind its
+       data, each with exactly one ``last_of_job`` token per started job. A restart after the abort
+       on the start of a queued job behind the head, an abort with a later job's start-of-job beat
+       held behind a full channel buffer, and one with a start-of-job beat held on the RE stream
    * - ``ingest_oldest``
      - channel entries released out of allocation order and an abort with entries held, with
        ``chan_oldest`` and its erased flag compared in every cycle of every ingest test against the
        entries that the PRB records name
    * - ``ingest_skip``
      - a skipped queued job of 24 PRBs, two skipped jobs of 10 and 24 PRBs on one beat, and an
-       abort during the fill of the skipped job, with channel entries returned only after each
-       PRB's REs (H-5)
+       abort during the fill of the skipped job, which also ends the later job whose beat started
+       the skip, with channel entries returned only after each PRB's REs (H-5)
