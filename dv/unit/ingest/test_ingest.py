@@ -1721,6 +1721,7 @@ async def test_abort_held_start(dut):
                      limit=RECOVERY_CYCLES)
     idle_cycles = env.cycle - env.pulse_cycle
     assert job_b not in env.started, "B started after the abort"
+    assert env.held_checks == 1 and not env.held_errors, f"held_starts checks: {env.held_errors}"
     assert env.removed == [job_b], f"removed {[hex(job.tag) for job in env.removed]}, expected B"
 
     await finish_with_live_job(env, rng, live, len(env.tokens))
@@ -1749,6 +1750,7 @@ async def test_abort_held_re_start(dut):
     await env.abort()
     env.stop_source("re")
     assert env.queue == [job] and not env.removed, "the job left the queue at the abort"
+    assert env.held_checks == 1 and not env.held_errors, f"held_starts checks: {env.held_errors}"
     dut._log.info("abort with the RE stream's start-of-job beat held, job still queued")
 
     # Send the job again with new samples on both streams
