@@ -44,6 +44,8 @@ module tdm_search_pipe_formal
 
   logic [LEVELS-1:0][1:0] bank_free;
   logic watchdog_hit;
+  logic [TAG_W-1:0] watchdog_tag;
+  logic [PRB_W-1:0] watchdog_prb;
   logic [HELD_W-1:0] held;
   logic [HELD_W-1:0] ahead;
   logic tracking;
@@ -95,7 +97,9 @@ module tdm_search_pipe_formal
     .abort(abort),
     .ended(ended),
     .watchdog_limit(watchdog_limit),
-    .watchdog_hit(watchdog_hit)
+    .watchdog_hit(watchdog_hit),
+    .watchdog_tag(watchdog_tag),
+    .watchdog_prb(watchdog_prb)
   );
 
   // Start in reset

@@ -47,6 +47,8 @@ module tdm_search_stage_formal
   logic out_valid;
   logic [1:0] bank_free;
   logic watchdog_hit;
+  logic [SEQ_W-1:0] watchdog_seq;
+  logic [PRB_W-1:0] watchdog_prb;
   logic [HELD_W-1:0] held;
   logic [HELD_W-1:0] ahead;
   logic tracking;
@@ -103,7 +105,9 @@ module tdm_search_stage_formal
     .abort(abort),
     .ended(ended),
     .watchdog_limit(watchdog_limit),
-    .watchdog_hit(watchdog_hit)
+    .watchdog_hit(watchdog_hit),
+    .watchdog_seq(watchdog_seq),
+    .watchdog_prb(watchdog_prb)
   );
 
   // Shrink the context queue, the one size that the stage does not take as a parameter

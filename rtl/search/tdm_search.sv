@@ -30,6 +30,13 @@ module tdm_search
   logic [SEQ_W+PRB_W-1:0] load_tag;
   logic [NUM_LEVELS-1:0][1:0] stage_free;
   logic watchdog_hit;
+  logic [TAG_W-1:0] watchdog_tag;
+  logic [PRB_W-1:0] watchdog_prb;
+  logic watchdog_report;
+  logic [TAG_W+PRB_W-1:0] watchdog_info;
+  logic watchdog_held;
+  logic [TAG_W+PRB_W-1:0] watchdog_held_info;
+  logic fe_reports;
   tdm_event_t fe_event;
   logic [TAG_W+PRB_W-1:0] fe_info;
   logic fe_busy;
@@ -37,8 +44,6 @@ module tdm_search
   logic entered;
   logic left;
   tdm_tok_t list_token;
-  logic [TAG_W-1:0] list_tag;
-  logic [PRB_W-1:0] list_prb;
   logic list_last;
   logic unused_list;
 
@@ -94,15 +99,15 @@ module tdm_search
     .abort         (ctl.abort),
     .ended         (ctl.ended),
     .watchdog_limit(ctl.cfg.watchdog_limit),
-    .watchdog_hit  (watchdog_hit)
+    .watchdog_hit  (watchdog_hit),
+    .watchdog_tag  (watchdog_tag),
+    .watchdog_prb  (watchdog_prb)
   );
 
   // Tokens inside the stages
   assign entered = root_link.valid && root_link.ready;
   assign left = list_o.valid && list_o.ready;
   assign list_token = list_o.data;
-  assign list_tag = list_token.job.tag;
-  assign list_prb = list_token.prb;
   assign list_last = list_token.flags.last_of_prb;
 
   // The list itself is read by the LLR unit only
@@ -116,11 +121,30 @@ module tdm_search
     end
   end
 
+  // Hold a watchdog report that meets an event of the front end until a cycle without one,
+  // because the log entry of a cycle carries a single name. Cuts in the meantime join the held
+  // report and keep its name.
+  assign fe_reports = (fe_event != '0);
+  assign watchdog_report = watchdog_held || watchdog_hit;
+  assign watchdog_info = watchdog_held ? watchdog_held_info : {watchdog_tag, watchdog_prb};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watchdog_held <= 1'b0;
+    end else begin
+      watchdog_held <= watchdog_report && fe_reports;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    watchdog_held_info <= watchdog_info;
+  end
+
   // Control sideband
   always_comb begin
     ctl.event_hit = fe_event;
-    ctl.event_hit[EV_WATCHDOG] = watchdog_hit;
-    ctl.event_info = (fe_event != '0) ? fe_info : {list_tag, list_prb};
+    ctl.event_hit[EV_WATCHDOG] = watchdog_report && !fe_reports;
+    ctl.event_info = fe_reports ? fe_info : watchdog_info;
   end
 
   assign ctl.busy = fe_busy || (inflight != '0);

@@ -20,7 +20,9 @@ module tdm_search_pipe #(
   input  logic                                abort,
   input  logic [tdm_pkg::JOB_QUEUE_DEPTH-1:0] ended,
   input  logic [tdm_pkg::WDOG_W-1:0]          watchdog_limit,
-  output logic                                watchdog_hit
+  output logic                                watchdog_hit,
+  output logic [tdm_pkg::TAG_W-1:0]           watchdog_tag,
+  output logic [tdm_pkg::PRB_W-1:0]           watchdog_prb
 );
 
   import tdm_pkg::*;
@@ -34,6 +36,11 @@ module tdm_search_pipe #(
   logic [LEVELS-1:0] stage_ready;
   stage_tok_t stage_tok[LEVELS];
   logic [LEVELS-1:0] stage_watchdog;
+  logic [LEVELS-1:0][SEQ_W-1:0] stage_watchdog_seq;
+  logic [LEVELS-1:0][PRB_W-1:0] stage_watchdog_prb;
+  logic [SEQ_W-1:0] pick_seq;
+  logic [PRB_W-1:0] pick_prb;
+  logic [SEQ_W-1:0] watchdog_seq;
   tdm_tok_t in_tok;
   tdm_tok_t out_tok;
 
@@ -120,7 +127,9 @@ module tdm_search_pipe #(
       .abort(abort),
       .ended(ended),
       .watchdog_limit(watchdog_limit),
-      .watchdog_hit(stage_watchdog[level])
+      .watchdog_hit(stage_watchdog[level]),
+      .watchdog_seq(stage_watchdog_seq[level]),
+      .watchdog_prb(stage_watchdog_prb[level])
     );
   end
 
@@ -147,6 +156,38 @@ module tdm_search_pipe #(
   assign tok_o.valid = link_valid[0];
   assign tok_o.data = out_tok;
   assign link_ready[0] = tok_o.ready;
-  assign watchdog_hit = |stage_watchdog;
+
+  // Pick the cut nearest the output, which is the oldest of the REs cut in the cycle
+  always_comb begin
+    logic nearer;
+    nearer = 1'b0;
+    pick_seq = '0;
+    pick_prb = '0;
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      if (stage_watchdog[level] && !nearer) begin
+        pick_seq = stage_watchdog_seq[level];
+        pick_prb = stage_watchdog_prb[level];
+      end
+      nearer = nearer || stage_watchdog[level];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watchdog_hit <= 1'b0;
+    end else begin
+      watchdog_hit <= |stage_watchdog;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|stage_watchdog) begin
+      watchdog_seq <= pick_seq;
+      watchdog_prb <= pick_prb;
+    end
+  end
+
+  // The cut RE is still inside, so its job table entry holds
+  assign watchdog_tag = job_tag[watchdog_seq];
 
 endmodule

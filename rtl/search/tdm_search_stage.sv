@@ -26,7 +26,9 @@ module tdm_search_stage #(
   input  logic                         abort,
   input  logic [tdm_pkg::JOB_QUEUE_DEPTH-1:0] ended,
   input  logic [tdm_pkg::WDOG_W-1:0]   watchdog_limit,
-  output logic                         watchdog_hit
+  output logic                         watchdog_hit,
+  output logic [tdm_pkg::SEQ_W-1:0]    watchdog_seq,
+  output logic [tdm_pkg::PRB_W-1:0]    watchdog_prb
 );
 
   import tdm_pkg::*;
@@ -429,6 +431,8 @@ module tdm_search_stage #(
   logic [SLOTS-1:0][CAND_W-1:0] slot_evaluated;
   logic [SLOTS-1:0][M_W-1:0] slot_batches;
   logic [SLOTS-1:0] slot_cut;
+  logic [SLOTS-1:0][SEQ_W-1:0] slot_seq;
+  logic [SLOTS-1:0][PRB_W-1:0] slot_prb;
   logic [SLOTS-1:0] slot_centred;
   logic [SLOTS-1:0] slot_counted;
   logic [SLOT_W-1:0] enum_ptr;
@@ -468,6 +472,8 @@ module tdm_search_stage #(
       slot_pm[alloc_ptr] <= start_pm;
       slot_diag[alloc_ptr] <= row_words[ROW].re;
       slot_m[alloc_ptr] <= m_eff;
+      slot_seq[alloc_ptr] <= in_tok.seq;
+      slot_prb[alloc_ptr] <= in_tok.prb;
     end
     if (centre_valid) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -500,6 +506,14 @@ module tdm_search_stage #(
       watchdog_hit <= 1'b0;
     end else begin
       watchdog_hit <= enum_start && slot_cut[enum_ptr];
+    end
+  end
+
+  // Name the RE of the report
+  always_ff @(posedge clk) begin
+    if (enum_start) begin
+      watchdog_seq <= slot_seq[enum_ptr];
+      watchdog_prb <= slot_prb[enum_ptr];
     end
   end
 

@@ -15,6 +15,8 @@ module tdm_bank_tag_tb;
   logic [3:0] load_level = '0;
   logic [LEVELS-1:0][1:0] bank_free;
   logic watchdog_hit;
+  logic [TAG_W-1:0] watchdog_tag;
+  logic [PRB_W-1:0] watchdog_prb;
   tdm_tok_t token;
   tdm_y0_t y0_word;
   int unsigned cycles = 0;
@@ -48,7 +50,9 @@ module tdm_bank_tag_tb;
     .abort         (1'b0),
     .ended         ('0),
     .watchdog_limit(4'd8),
-    .watchdog_hit  (watchdog_hit)
+    .watchdog_hit  (watchdog_hit),
+    .watchdog_tag  (watchdog_tag),
+    .watchdog_prb  (watchdog_prb)
   );
 
   // The LLR unit takes the list and a y0 word

@@ -25,6 +25,8 @@ module tdm_search_pipe_tb_top #(
   input  logic [tdm_pkg::JOB_QUEUE_DEPTH-1:0] ended,
   input  logic [tdm_pkg::WDOG_W-1:0]         watchdog_limit,
   output logic                               watchdog_hit,
+  output logic [tdm_pkg::TAG_W-1:0]          watchdog_tag,
+  output logic [tdm_pkg::PRB_W-1:0]          watchdog_prb,
   output logic [3:0]                         m_max
 );
 
@@ -59,7 +61,9 @@ module tdm_search_pipe_tb_top #(
     .abort(abort),
     .ended(ended),
     .watchdog_limit(watchdog_limit),
-    .watchdog_hit(watchdog_hit)
+    .watchdog_hit(watchdog_hit),
+    .watchdog_tag(watchdog_tag),
+    .watchdog_prb(watchdog_prb)
   );
 
 endmodule
