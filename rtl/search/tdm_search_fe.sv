@@ -94,6 +94,7 @@ module tdm_search_fe
   // Decision for the head token
   logic dead;
   logic match;
+  logic kept_match;
   logic erased;
   logic releases;
   logic token_ok;
@@ -128,6 +129,12 @@ module tdm_search_fe
   tdm_y0_t y0_word;
   logic handshake;
   logic unused_fields;
+
+  // PRB flags of the PRB whose REs are passing, kept across an abort
+  logic kept_valid;
+  logic [SEQ_W-1:0] kept_seq;
+  logic [PRB_W-1:0] kept_prb;
+  tdm_prb_flags_t kept_flags;
 
   assign re = re_i.data;
   assign head_context = contexts[head_pointer];
@@ -197,6 +204,7 @@ module tdm_search_fe
   assign match = head_context.alloc && !head_context.unnamed && (head_context.seq == re.job.seq)
               && (head_context.prb == re.prb);
   assign erased = re.erased || re.marker || dead || head_context.erased;
+  assign kept_match = kept_valid && (kept_seq == re.job.seq) && (kept_prb == re.prb);
   assign releases = !dead && re.last_of_prb;
   assign token_ok = re_i.valid && (dead || (match && head_context.fe_loaded));
 
@@ -235,7 +243,13 @@ module tdm_search_fe
     meta_new.flags.marker = re.marker;
     meta_new.flags.tightened = tight && !erased;
     meta_new.flags.bank = dead ? 1'b0 : head_pointer;
-    meta_new.prb_flags = dead ? '0 : head_context.prb_flags;
+    if (!dead) begin
+      meta_new.prb_flags = head_context.prb_flags;
+    end else if (kept_match && !re.marker) begin
+      meta_new.prb_flags = kept_flags;
+    end else begin
+      meta_new.prb_flags = '0;
+    end
     meta_new.c_eff = (tight && !erased) ? (re.job.c >> cfg.tight_shift) : re.job.c;
   end
 
@@ -287,6 +301,31 @@ module tdm_search_fe
         contexts[head_pointer].alloc <= 1'b0;
         head_pointer <= !head_pointer;
       end
+    end
+  end
+
+  // Keep the flags of the PRB in progress, so that its REs that an abort ends carry the same
+  // flags as those that passed before it. The entry ends with the PRB or the job, because a
+  // sequence number can name a new job only after the last token of the old one.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept_valid <= 1'b0;
+    end else if (take_token) begin
+      if (re.marker || re.last_of_prb || re.last_of_job) begin
+        kept_valid <= 1'b0;
+      end else if (!dead) begin
+        kept_valid <= 1'b1;
+      end else if (!kept_match) begin
+        kept_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_token && !dead) begin
+      kept_seq <= re.job.seq;
+      kept_prb <= re.prb;
+      kept_flags <= head_context.prb_flags;
     end
   end
 

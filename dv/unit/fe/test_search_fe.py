@@ -69,6 +69,7 @@ class Bench:
         self.expected_parity = []
         self.recomputes = []
         self.lenient = set()
+        self.passed_flags = {}
         self.no_state_tokens = set()
         self.abort_when = None
         self.abort_mask = 0
@@ -358,16 +359,21 @@ class Bench:
 
     def check_token(self, index, got):
         expected = self.expected_tokens[index]
+        prb_name = (expected["tag"], expected["prb"])
         if expected["tag"] in self.lenient and got["flags"]["no_state"]:
-            # Taken after the abort: passes as a token without state
+            # Taken after the abort: passes as a token without state, with the PRB flags of the
+            # PRB's tokens that passed before it
             self.no_state_tokens.add(index)
+            flags = self.passed_flags.get(prb_name, zero_prb_flags())
             for name in ("prb", "re_idx"):
                 assert got[name] == expected[name], f"token {index}: {name} {got[name]} != {expected[name]}"
             for name in ("first_of_prb", "last_of_prb", "first_of_job", "last_of_job", "marker"):
                 assert got["flags"][name] == expected["flags"][name], f"token {index}: flag {name}"
             assert got["flags"]["erased"] and not got["flags"]["bank"] and not got["flags"]["tightened"], \
                 f"token {index} without state: {got['flags']}"
-            assert got["yred"] == [0] * 16 and got["prb_flags"] == zero_prb_flags(), f"token {index}: data"
+            assert got["yred"] == [0] * 16, f"token {index}: data"
+            assert got["prb_flags"] == flags, \
+                f"token {index} without state: PRB flags {got['prb_flags']}, earlier tokens {flags}"
             return
         for name in ("prb", "re_idx", "count", "c_eff", "metric", "sym"):
             assert got[name] == expected[name], f"token {index}: {name} {got[name]} != {expected[name]}"
@@ -378,6 +384,7 @@ class Bench:
             assert got["prb_flags"][name] == value, f"token {index}: PRB flag {name}"
         assert got["yred"] == expected["yred"], f"token {index}: yred {got['yred']} != {expected['yred']}"
         assert got["job"]["tag"] == expected["tag"]
+        self.passed_flags[prb_name] = got["prb_flags"]
         if index % 40 == 0:
             self.dut._log.info("token %d matches the model", index)
 
@@ -837,6 +844,55 @@ async def test_abort_mid_prb(dut):
     dut._log.info("abort at cycle %d, %d REs of the ended job passed without state", bench.aborted_at, after)
     assert after > 0, "no RE of the ended job passed after the abort"
     assert all(index < dead_tokens for index in bench.no_state_tokens)
+
+
+def set_prb_flags(**flags):
+    """Header flags of a PRB, set on the model's state before the entry is written."""
+    def adjust(state):
+        for name, value in flags.items():
+            setattr(state, name, value)
+    return adjust
+
+
+async def abort_in_flagged_prb(dut, seed, flags, name):
+    """An abort in the middle of a PRB whose header sets one flag. The REs that the abort ends
+    carry the PRB flags of the REs of their PRB that passed before it."""
+    bench = Bench(dut, seed=seed, re_stall=0.0)
+    await bench.start()
+    rng = random.Random(100 * seed + 3)
+    dead = Job(layers=8, mods=(0,) * 8, m=8, c=80, tag=seed + 90, seq=9)
+    live = Job(layers=2, mods=(1, 1), m=4, c=50, tag=seed + 100, seq=11)
+    add_prb(bench, rng, dead, 0, 30, 0, 0, first_prb=True, adjust=set_prb_flags(**flags))
+    add_prb(bench, rng, dead, 1, 10, 1, 1, last_prb=True, adjust=set_prb_flags(**flags))
+    dead_tokens = len(bench.expected_tokens)
+    bench.hold_res_from = len(bench.res)
+    for prb in range(2):
+        add_prb(bench, rng, live, prb, 5, prb % 2, 2 + prb, first_prb=prb == 0, last_prb=prb == 1,
+                after_abort=True)
+    for token in bench.expected_tokens:
+        token["flags"]["tightened"] = 0
+    bench.lenient = {dead.tag}
+    bench.abort_mask = 1 << dead.seq
+    bench.end_ended_after = dead_tokens
+    bench.abort_when = lambda cycle, tokens, stages, llr: tokens >= 10
+    await bench.run()
+    ended = [index for index in bench.no_state_tokens if bench.expected_tokens[index]["prb"] == 0]
+    dut._log.info("%s PRB: abort at cycle %d, %d of its REs passed without state", name,
+                  bench.aborted_at, len(ended))
+    assert ended, "no RE of the interrupted PRB passed after the abort"
+    assert bench.passed_flags[(dead.tag, 0)][name], f"the {name} flag never reached a token"
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_abort_in_capped_prb(dut):
+    """The REs of a capped PRB that an abort ends keep the capped flag."""
+    await abort_in_flagged_prb(dut, 33, {"capped": 1}, "capped")
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_abort_in_rank_deficient_prb(dut):
+    """The REs of a rank-deficient PRB that an abort ends keep the rank-deficient flag."""
+    await abort_in_flagged_prb(dut, 34, {"rank_def": 1}, "rank_def")
 
 
 @cocotb.test(timeout_time=100, timeout_unit="us")
