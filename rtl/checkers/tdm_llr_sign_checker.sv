@@ -19,6 +19,9 @@ module tdm_llr_sign_checker
   input logic [TAG_BITS-1:0]                slots_tag,
   input logic [MAX_LAYERS-1:0][5:0]         layout_offset,
   input logic [MAX_LAYERS-1:0][3:0]         layout_bits,
+  input logic                               form_valid,
+  input logic [PHASE_BITS-1:0]              form_phase,
+  input logic [TAG_BITS-1:0]                form_tag,
   input logic [LLR_MAG_W-1:0]               llr_clip,
   input logic                               out_valid,
   input logic [TAG_BITS-1:0]                out_tag,
@@ -26,10 +29,13 @@ module tdm_llr_sign_checker
 );
 
   localparam int unsigned RING = 1 << TAG_BITS;
+  localparam int unsigned PHASES = 1 << PHASE_BITS;
+  localparam int unsigned PHASE_SLOTS_W = $clog2(SLOT_BITS) - PHASE_BITS;
 
   logic [SLOT_BITS-1:0] best_ring[RING];
   logic [MAX_LAYERS-1:0][5:0] offset_ring[RING];
   logic [MAX_LAYERS-1:0][3:0] bits_ring[RING];
+  logic [PHASES-1:0][LLR_MAG_W-1:0] clip_ring[RING];
   logic sign_ok;
   logic magnitude_ok;
 
@@ -44,21 +50,32 @@ module tdm_llr_sign_checker
     end
   end
 
-  // Every LLR byte has the sign of the best candidate's bit and a magnitude in range. A clip of
-  // zero leaves every byte zero, so the sign is not checked then.
+  // Keep the clip that the last gain stage applies to each phase of an RE, because a write of
+  // LLR_CLIP during a job can take effect between two phases
+  always_ff @(posedge clk) begin
+    if (advance && form_valid) begin
+      clip_ring[form_tag][form_phase] <= llr_clip;
+    end
+  end
+
+  // Every LLR byte has the sign of the best candidate's bit and a magnitude from 1 to the clip of
+  // its phase. A clip of zero leaves every byte zero, so the sign is not checked then.
   always_comb begin
     logic signed [LLR_W-1:0] value;
+    logic [LLR_MAG_W-1:0] clip;
     sign_ok = 1'b1;
     magnitude_ok = 1'b1;
     value = '0;
+    clip = '0;
     for (int j = 0; j < MAX_LAYERS; j++) begin
       for (int index = 0; index < 8; index++) begin
         if (index < int'(bits_ring[out_tag][j])) begin
           value = out_llr[int'(offset_ring[out_tag][j])+index];
-          if (llr_clip != '0 && (value < 0) != best_ring[out_tag][8*j+index]) begin
+          clip = clip_ring[out_tag][(8 * j + index) >> PHASE_SLOTS_W];
+          if (clip != '0 && (value < 0) != best_ring[out_tag][8*j+index]) begin
             sign_ok = 1'b0;
           end
-          if ((value == 0 && llr_clip != '0) || (value < 0 ? -value : value) > LLR_W'(llr_clip)) begin
+          if ((value == 0 && clip != '0) || (value < 0 ? -value : value) > LLR_W'(clip)) begin
             magnitude_ok = 1'b0;
           end
         end
@@ -72,7 +89,7 @@ module tdm_llr_sign_checker
 
   a_magnitude_range : assert property (@(posedge clk) disable iff (!rst_n)
     out_valid |-> magnitude_ok)
-  else $error("an LLR magnitude is zero or above the clip");
+  else $error("an LLR magnitude is zero or above the clip of its RE");
 
   // Lists of one RE arrive at least four cycles apart
   a_list_spacing : assert property (@(posedge clk) disable iff (!rst_n)
@@ -97,6 +114,9 @@ bind tdm_llr_soft tdm_llr_sign_checker #(
   .slots_tag(slots_tag),
   .layout_offset(layout_offset),
   .layout_bits(layout_bits),
+  .form_valid(lane_valid[LANE_STAGES-1]),
+  .form_phase(lane_phase[LANE_STAGES-1]),
+  .form_tag(lane_tag[LANE_STAGES-1]),
   .llr_clip(llr_clip),
   .out_valid(out_valid),
   .out_tag(out_tag),

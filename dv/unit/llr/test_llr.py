@@ -51,8 +51,11 @@ class Bench:
         self.got = []
 
     async def start(self):
+        Clock(self.dut.clk, CLOCK_NS, unit="ns").start()
+        await self.reset()
+
+    async def reset(self):
         dut = self.dut
-        Clock(dut.clk, CLOCK_NS, unit="ns").start()
         for name in ("list_valid", "list_data", "y0_valid", "y0_data", "load_wr_valid",
                      "load_wr_bank", "load_wr_addr", "load_wr_data", "load_set_valid",
                      "load_set_erase", "load_set_recomputed", "load_set_tag", "llr_ready",
@@ -788,3 +791,74 @@ async def test_distance_saturation(dut):
     assert above and below, "the stimulus does not straddle the saturation of the distance"
     set_bank_bits(prbs)
     await bench.run(prbs)
+
+
+class ClipWriteBench(Bench):
+    """Writes a new LLR clip once a given number of REs have left. Every byte must then equal the
+    model's byte under the old clip or under the new one."""
+
+    def __init__(self, dut, seed, clip, new_clip, write_after):
+        super().__init__(dut, seed, in_stall=0.1, out_stall=0.2, clip=clip)
+        self.new_clip = new_clip
+        self.write_after = write_after
+        self.alternative = []
+        self.old_after_write = 0
+
+    def check(self, got):
+        index = self.received
+        expected = self.expected[index]
+        other = self.alternative[index]
+        self.received += 1
+        for name in ("prb", "re_idx", "clipped", "clip_count"):
+            assert got[name] == expected[name], f"RE {index}: {name} {got[name]} != {expected[name]}"
+        assert got["job"]["tag"] == expected["tag"], f"RE {index}: job tag"
+        for byte, (value, old, new) in enumerate(zip(got["llr"], expected["llr"], other)):
+            assert value in (old, new), \
+                f"RE {index} byte {byte}: {value}, model {old} with clip {self.clip}, {new} with {self.new_clip}"
+        if index > self.write_after and any(abs(value) > self.new_clip for value in got["llr"]):
+            self.old_after_write += 1
+        if index == self.write_after:
+            self.dut.llr_clip.value = self.new_clip
+            self.dut._log.info("LLR_CLIP %d written after RE %d", self.new_clip, index)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_clip_write_during_job(dut):
+    """LLR_CLIP lowered to c/2 + 1 while REs are inside, for two clips and write points. Each
+    byte is checked against the clip with which it was formed, so the sign checker must hold."""
+    rng = random.Random(2323)
+    for run, (clip, write_after) in enumerate([(127, 20), (90, 61)]):
+        new_clip = clip // 2 + 1
+        bench = ClipWriteBench(dut, seed=23 + run, clip=clip, new_clip=new_clip,
+                               write_after=write_after)
+        if run == 0:
+            await bench.start()
+        else:
+            await bench.reset()
+        prbs = []
+        for index in range(2):
+            job = random_job(rng, layers=8, m=8, llr_scale=rng.randint(64, 255), seq=index)
+            state, y, _ = channel_state(rng, job, 14.0)
+            words = tw.state_words(state, job, prb=index)
+            prb = Prb(tw.llr_words(words), tag=(job.seq << 9) | index)
+            header = {"erased": int(state.erased), "rank_def": int(state.rank_def),
+                      "capped": int(state.prb_capped), "recomputed": 0}
+            for re_idx in range(48):
+                y0, y_red = bt.frontend(state, y[re_idx])
+                symbols = bt.search(state, y_red, job, job.c, 8).symbols
+                symbols = perturb(rng, symbols, job.layers, 3)
+                token_flags = flags(first_of_prb=int(re_idx == 0), last_of_prb=int(re_idx == 47))
+                old = bt.llr(state, y0, [(0, sym) for sym in symbols], job, clip)
+                new = bt.llr(state, y0, [(0, sym) for sym in symbols], job, new_clip)
+                token = tw.token_word(job, index, re_idx, token_flags, {}, count=len(symbols),
+                                      symbols=symbols)
+                prb.items.append(Item(token, tw.y0_word(y0),
+                                      expected_of(job, index, re_idx, token_flags, header, old.llr,
+                                                  old.clip_count)))
+                bench.alternative.append(list(new.llr))
+            prbs.append(prb)
+            dut._log.info("PRB %d: llr_scale %d, clip %d then %d", index, job.llr_scale, clip, new_clip)
+        set_bank_bits(prbs)
+        await bench.run(prbs)
+        dut._log.info("%d REs after the write carry bytes above the new clip", bench.old_after_write)
+        assert bench.old_after_write, "no RE formed under the old clip left after the write"
