@@ -76,7 +76,8 @@ Token fields
      - bank of the PRB's context, zero for a token without state
    * - ``prb_flags``
      - the state header's flags, with ``recomputed`` after a parity hit and ``erased`` after
-       a second one, or ``erased`` alone when the header cannot be read
+       a second one, or ``erased`` alone when the header cannot be read. A token without state
+       takes the flags of the PRB in progress (see "Abort"), or zero
    * - ``c_eff``
      - ``c`` or ``fl(c, tight_shift)`` for a tightened RE
    * - ``yred``
@@ -165,6 +166,14 @@ channel entries of ended jobs itself.
 A stage that has started issuing the survivor pairs of an RE finishes that RE even when an
 abort ends its job in the middle, because the RE must leave in order. Its result is
 discarded downstream.
+
+The PRB flags must be the same on every RE of a PRB that leaves, including the REs that an abort
+erases. The front end therefore keeps the ``{seq, prb}`` and ``prb_flags`` of the last token that
+it sent with state, and the abort does not clear them. A token without state with the same
+``{seq, prb}`` gets those flags. The kept PRB ends when a token with ``last_of_prb`` or
+``last_of_job``, a marker or a token of another PRB is taken, so a token without state of any
+other PRB, and every marker, carries zero flags. Note that a sequence number is given to a new job
+only after the last token of the old one, so the kept name cannot match a later job.
 
 No token needs a separate closing mark. A token without state keeps the ``last_of_prb`` of
 its record, so the output can still end the PRB's packet, and the abort frees every
@@ -329,7 +338,19 @@ Events and status
 
 ``ctl.busy`` of ``tdm_search`` is high while the front end holds a token, a context or a
 state entry, or any token is inside the stages. ``ctl.prb_done`` pulses when a token with
-``last_of_prb`` leaves the stages. ``EV_WATCHDOG`` comes from the stages.
+``last_of_prb`` leaves the stages.
+
+``EV_WATCHDOG`` comes from the stages, and ``event_info`` names the job tag and PRB of the RE
+whose enumeration was cut. Each stage keeps the ``{seq, prb}`` of every RE in its slot table and
+registers it with its cut, one cycle after the enumeration starts. ``tdm_search_pipe`` picks the
+cut nearest the output in a registered stage, so a cycle in which several stages cut gives one
+report, which names the RE in the lowest of those levels (the oldest RE). The tag is read from
+the job table, whose entry holds because the RE is still inside. The report reaches
+``ctl.event_hit`` two cycles after the enumeration starts.
+
+The unit writes one log entry a cycle, with one name. A watchdog report in a cycle in which the
+front end reports ``EV_PARITY_STATE`` or ``EV_TIGHTENED`` is therefore held until the first cycle
+without a front-end event, and cuts in the meantime join the held report and keep its name.
 
 Stages
 ------
@@ -699,7 +720,9 @@ Checkers
        clips
    * - ``tdm_llr_sign_checker``
      - every LLR byte has the sign of the best candidate's bit and a magnitude from 1 to the
-       clip, or is zero when the clip is zero
+       clip, or is zero when the clip is zero. The clip is the one that the gain lanes applied
+       to the byte's phase, kept by RE tag, so a write of ``LLR_CLIP`` during a job is checked
+       correctly
    * - ``tdm_search_fe_checker``
      - output handshakes, token and ``y0`` word leave together, a token with state only
        with its context loaded and tagged with its ``{seq, prb}``, markers without state,
@@ -721,7 +744,9 @@ ties, with a small clip, a zero gain and ``M = 1``, with erased REs, banks loade
 tokens without state and markers, and with symbols mapped by py3gpp on a noise-free
 identity channel. It also holds erased REs of a PRB whose bank is loaded late, and it aborts
 with REs inside and a bank loaded for a PRB that has no RE, after which the next job must
-match the model.
+match the model. Its ``test_clip_write_during_job`` lowers ``llr_clip`` to half the clip plus one
+while REs of 8-layer PRBs are inside. Every byte must then equal the model's byte under the old or
+the new clip, and the sign checker must not fire.
 
 ``dv/unit/fe`` runs the front end alone against the model's front end, with a model of the
 state buffer, the stage banks and the LLR banks. It covers back-to-back jobs and PRB
@@ -730,7 +755,10 @@ slow output, one and two parity hits, a second hit after the front end and the f
 stages were loaded, a hit on the stage 7 row of an 8x8 PRB that needs more than 16 swaps at
 ``swap_cap`` 255 after stages 15 to 8 were loaded (the PRB must leave erased), a header hit
 on such a PRB before any load (every load must come from the recomputed entry), an all-erased PRB whose REs arrive before its state entry, an abort
-while every bank holds a PRB without REs, and an abort in the middle of a PRB. Full-scale
+while every bank holds a PRB without REs, and an abort in the middle of a PRB. Two more aborts
+fall in the middle of a capped and of a rank-deficient PRB. In every abort test, each token
+without state must carry the PRB flags of the tokens of its PRB that passed before it, or zero
+when none did. Full-scale
 coefficients and received vectors drive ``y0`` and ``y_red`` into both saturation bounds in
 the real and the imaginary part. Every bank load is checked against its tag.
 
@@ -762,3 +790,12 @@ where it has two) and fails unless each one is met before it checks the lists. T
 ``bank_tag`` test runs a small pipeline and ``tdm_llr`` with a token of the loaded PRB,
 which must pass, and with a token of another PRB, which must fire the tag assertions of the
 stages and of ``tdm_llr``.
+
+``dv/unit/search`` runs the whole ``tdm_search`` with a model of the state buffer, the channel
+buffer and the LLR banks, at a watchdog limit of 1. The ``watchdog`` flag of every token must
+equal the model's search. Sixteen jobs of one PRB, with 1 to 8 QPSK layers, ``M = 8`` and
+different tags and PRB numbers, run one at a time. Every ``EV_WATCHDOG`` report must name the
+running job and PRB, and every job with a cut RE must be named. A second run sends six jobs of
+three PRBs back to back with a watermark of 0, so that ``EV_TIGHTENED`` reports meet the cuts.
+Every ``EV_TIGHTENED`` report must name its PRB, and every ``EV_WATCHDOG`` report must name a PRB
+that the model cuts and that is inside the unit at the time.
