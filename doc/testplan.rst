@@ -64,7 +64,7 @@ missing on it, flags that change within a PRB).
 An aborted job is checked in the same way, except that an RE may leave erased with the
 aborted flag. The REs that leave must be a prefix of the job in order, and the PRB flags and
 the last-of-job flag of an aborted RE are not checked. The record must then report the REs
-that left.
+that left. The test ``top_ports_abort_prb_flags`` checks the PRB flags of aborted REs.
 
 Running the tests
 -----------------
@@ -254,6 +254,63 @@ Top-level tests
        jobs and the RE stream in the first, a third job queued behind them
      - marker-only job, flushed record first, queued job run after the abort
      - DR-09
+   * - ``top_restart_later_job``
+     - jobs A, B and C queued, an abort without flush in A, then only C sent on both streams
+       from its start-of-job beat. B must complete with every PRB erased, C must leave
+       bit-exact, then a clean job
+     - restart on a later queued job after an abort, skip events on both streams
+     - AP-5, AP-7
+   * - ``top_restart_taken_start``, ``top_restart_taken_start_next``
+     - the channel port takes the start-of-job beat of B while the channel buffer is full,
+       and an abort without flush follows 122 cycles later. A and B must get ABORTED records
+       (B with zero counts), matched by tag, with no framing event, and the block must be idle
+       within 2,000 cycles. In the second test C is sent right after the abort and must leave
+       bit-exact
+     - a started job removed from the queue, held beats dropped without an event
+     - AP-1, AP-3, AP-6
+   * - ``top_restart_held_skip``
+     - A cut after its first PRB by the start-of-job beat of C, which skips B while the channel
+       port is held, then an abort without flush. A, B and C must all get ABORTED records and
+       the block must be idle within 2,000 cycles
+     - the kept beat of a skip counted at the abort
+     - AP-3
+   * - ``top_restart_re_start_resent``
+     - the RE port takes the start-of-job beat of B before the channel stream has started B,
+       then an abort. B stays queued, its RE start-of-job beat is sent again, and B must leave
+       bit-exact with no framing event
+     - RE-stream beats dropped at the abort and not counted
+     - AP-2
+   * - ``top_restart_sop_tlast_ch``, ``top_restart_sop_tlast_re``
+     - ``tlast`` high on the first beat of the middle PRB of a 3-PRB job, then on the first
+       beat of a job, on each stream. One framing event with its log entry, the PRB erased as
+       the model erases it, then a clean job
+     - tlast check of a first beat
+     -
+   * - ``top_ports_watchdog_log``
+     - 16 single-PRB jobs one at a time over 1 to 8 layers with ``WATCHDOG`` 1 and the log
+       drained while each runs. Every ``WATCHDOG`` entry must name the job's tag and PRB, and
+       entries must come exactly when REs leave flagged watchdog
+     - watchdog log names
+     -
+   * - ``top_ports_abort_prb_flags``
+     - a capped PRB and a rank-deficient PRB, each cut by an abort without flush after 40 REs.
+       ``tuser`` bits 5 to 8 must be the same on every RE of each PRB that leaves, the erased
+       ones included, and equal the model's flags
+     - PRB flags of aborted REs
+     -
+   * - ``top_ports_llr_clip_change``
+     - ``LLR_CLIP`` halved during a job at three points. No bound assertion may fire, REs that
+       left before the write must use the old clip, REs that entered after it the new one, and
+       each byte of an RE in flight either, then a clean job
+     - a setting changed during a job
+     -
+   * - ``top_ports_reset_between_edges``
+     - ``rst_n`` pulled low between two clock edges while ``irq`` is high and the output is
+       stalled on a beat with ``tlast``. Every ready and valid output, ``irq`` and ``tlast``
+       must be low in that cycle, then the access in the first cycle after reset and a clean
+       job
+     - reset between edges
+     -
    * - ``top_random_init``
      - ``top_fixed_1_2`` started from random register and memory values through the
        simulator's two-state mode
@@ -635,15 +692,16 @@ from an independent implementation.
      - register map, reset values, access types and ``SLVERR``, every descriptor rule
        broken once, queue and ring full, write order and races, abort with and without
        flush, events, log and counters, reset in traffic with an access in the first cycle
-       after it, requests in the same cycle, sequence number reuse, repeated tags and the
-       timing of the abort response
+       after it, requests in the same cycle, sequence number reuse, repeated tags, the
+       timing of the abort response, the removal of held starts with and without flush, and
+       ``irq`` low in a cycle in which ``rst_n`` falls between two edges
    * - ``ingest_normal``
      - jobs of several PRB ranges with random gaps and ready, a channel stream that
        finishes several jobs before the RE stream starts, and the release of a channel entry
        by job and PRB
    * - ``ingest_framing_ch``, ``ingest_framing_re``
      - every framing fault on the channel stream and on the RE stream against the framing
-       rules of the model
+       rules of the model, ``tlast`` on the first beat of a PRB included
    * - ``ingest_errors``
      - a parity flip in each buffer, reads that meet stream writes to their bank, reads
        that wait while every odd PRB is missing, an abort with the streams in different
@@ -655,8 +713,10 @@ from an independent implementation.
        faulty beats
    * - ``ingest_abort``
      - two aborts a few cycles apart, an abort after a job's closing token, an unstarted
-       erased range behind another job's data, and a job that reuses the sequence number
-       of a job closed by a marker
+       erased range behind another job's data, a job that reuses the sequence number
+       of a job closed by a marker, the restart on a later queued job, and start-of-job beats
+       held in the input buffers at an abort on each stream. The testbench plays tdm_ctl and
+       checks ``held_starts`` against the start-of-job beats that the channel port took
    * - ``ingest_oldest``
      - channel entries released out of allocation order, by name and by index, with freed
        indices taken again by a later job, and an abort with entries held and one PRB open.
@@ -727,7 +787,8 @@ from an independent implementation.
        before any load, the recompute mark of every ``tdm_llr`` load, a hit on the first
        header word, ended jobs, an all-erased PRB that arrives before its state, aborts,
        and full-scale inputs that drive ``y0`` and ``y_red`` into both saturation bounds in
-       both parts. Every recompute request must carry the job of the PRB's REs, its PRB and
+       both parts. An abort inside a capped and inside a rank-deficient PRB, after which the
+       tokens of that PRB must keep its flags. Every recompute request must carry the job of the PRB's REs, its PRB and
        its own channel entry. It must carry no flag when the header was repaired from the copy,
        and the stored header's flags otherwise
    * - ``search_fe_header``
@@ -766,6 +827,11 @@ from an independent implementation.
        PRB switches, watchdog limits, ties and halves, every saturation and shift clamp of
        a stage (counted in the model), erased and marker tokens, erased REs before their
        bank, an abort mid-PRB, a reset in mid-traffic and the cycles per RE
+   * - ``search_watchdog``
+     - the search unit with the watchdog limit at 1, one job at a time over several layer
+       counts, and with tightened REs reported in the same cycles. Every ``WATCHDOG`` report
+       must name the job and PRB of a cut RE, the one nearest the output when several stages
+       cut together
    * - ``bank_tag``
      - a small pipeline and ``tdm_llr`` run with a token of the loaded PRB, which must
        pass, and with a token of another PRB, which must fire the bank tag assertions
@@ -773,12 +839,15 @@ from an independent implementation.
      - ``tdm_llr`` against the model's LLR function: random lists, far-off candidates,
        duplicates and ties, clip and gain settings, erased REs and markers, erased REs
        before their bank, an abort, py3gpp mapping, full-scale metrics, the gain extremes,
-       every clipped component, missing counter-hypotheses, a clip of zero, and banks loaded
-       after a parity hit, erased or not, with tokens sent before and after the hit
+       every clipped component, missing counter-hypotheses, a clip of zero, banks loaded
+       after a parity hit, erased or not, with tokens sent before and after the hit, and a
+       write of the clip during a job, for which the sign checker must check every LLR
+       against the clip of its own RE
    * - ``out``
      - ``tdm_out``: random jobs under random backpressure, one beat a cycle for every RE
        size, erased REs and markers, an abort under backpressure, the abort port rule,
-       and a reset in traffic with traffic from the first cycle after it
+       a reset in traffic with traffic from the first cycle after it, and ``tlast`` low in a
+       cycle in which ``rst_n`` falls between two edges
    * - ``model``
      - the model's own tests: the primitives and rounding, the QR and LLL invariants and
        the one-half rule, agreement with the floating-point detector and with py3gpp, the
