@@ -8,7 +8,8 @@ from cocotb.triggers import ClockCycles
 import tdm_regs as regs
 from tdm_model import stream
 from tdm_model.framing import FramingModel, ended_by_abort
-from tdm_top_env import RE_PER_PRB, CheckError, TopEnv, make_stimulus, random_job
+from tdm_top_env import (RE_PER_PRB, CheckError, TopEnv, clock_cycle, make_stimulus,
+                         random_job)
 from test_top_errors import RECOVERY_LIMIT, clear_events, read_events
 
 # REs of the running job that leave before the abort of the first case
@@ -473,3 +474,191 @@ async def test_restart_sop_tlast_ch(dut):
 @cocotb.test()
 async def test_restart_sop_tlast_re(dut):
     await run_sop_tlast(dut, 552, "re")
+
+
+# An abort that meets the start of the next job
+
+# Offsets of the abort's effect cycle from the cycle in which the channel port takes the
+# start-of-job beat of the next job
+SWEEP_OFFSETS = range(-4, 5)
+
+# Cycles left after the last channel beat of A before the next job is offered
+SETTLE_CYCLES = 20
+
+# Beats that a stream's input buffer can hold when the abort takes effect
+HELD_BEATS = 2
+
+
+async def write_latency(env):
+    """Cycles from an abort write called just after a clock edge to its effect."""
+    await ClockCycles(env.dut.clk, 1)
+    called = clock_cycle()
+    effect = await env.abort()
+    await clear_events(env)
+    env.log.info("an abort write takes effect %d cycles after it is called", effect - called)
+    return effect - called
+
+
+async def meet_abort(env, beats, offset, write_delay, take_delay):
+    """Offer `beats` on the channel stream and let the abort take effect `offset` cycles after
+    the first of them is taken."""
+    lead = offset - write_delay + take_delay
+    abort_wait = max(0, lead)
+    send_wait = abort_wait - lead
+
+    async def offer():
+        if send_wait:
+            await ClockCycles(env.dut.clk, send_wait)
+        env.ch_source.send_beats(beats)
+
+    await ClockCycles(env.dut.clk, 1)
+    sender = cocotb.start_soon(offer())
+    if abort_wait:
+        await ClockCycles(env.dut.clk, abort_wait)
+    written = env.cycle
+    effect = await env.abort()
+    await sender
+    return written, effect
+
+
+def split_model(kind, jobs, sent, taken, effect, resent=()):
+    """Framing model of one stream fed the beats taken before and after the abort."""
+    model = StreamModel(jobs, kind)
+    early = sum(cycle < effect for cycle, _, _ in taken)
+    model.feed(sent[:early])
+    model.abort()
+    model.feed(sent[early:len(taken)] + list(resent))
+    return model
+
+
+def check_accepted(env, job_expect, beats_before):
+    """The REs of an ended job that leave are those whose beats were taken before the abort."""
+    most = beats_before // 4
+    least = max(0, beats_before - HELD_BEATS) // 4
+    env.log.info("tag %d: %d REs left, %d RE beats taken before the abort", job_expect.job.tag,
+                 job_expect.seen, beats_before)
+    if not least <= job_expect.seen <= most:
+        raise CheckError(f"tag {job_expect.job.tag}: {job_expect.seen} REs left after the abort, "
+                         f"expected {least} to {most} from {beats_before} RE beats taken before it")
+
+
+async def sweep_point(env, rng, skip, offset, base, write_delay):
+    dut = env.dut
+    await clear_events(env)
+    start = clock_cycle()
+    marks = (len(env.ch_source.taken), len(env.re_source.taken))
+    jobs = [qpsk_job(rng, base, 2, 10)]
+    if skip:
+        jobs += [qpsk_job(rng, base + 1, 2, 40), qpsk_job(rng, base + 2, 1, 80)]
+    else:
+        jobs += [qpsk_job(rng, base + 1, 1, 40)]
+    stims = [make_stimulus(job, 1000 * base + index) for index, job in enumerate(jobs)]
+    for job in jobs:
+        await env.push(job)
+    target = stims[-1]
+    name = "C's skip" if skip else "B's start"
+
+    # Send A whole on both streams and time the take of its start-of-job beat
+    channel, received = flat_beats(env, stims[0])
+    first = env.expect(stims[0])
+    await ClockCycles(dut.clk, 1)
+    sent_at = clock_cycle()
+    env.ch_source.send_beats(channel)
+    env.re_source.send_beats(received)
+    await wait_for(dut, "the channel beats of A taken", env.ch_source.empty, HANG_LIMIT)
+    take_delay = [cycle for cycle, _ in env.ch_source.starts_taken() if cycle >= start][0] - sent_at
+    await ClockCycles(dut.clk, SETTLE_CYCLES)
+
+    # Meet the next start-of-job beat with the abort
+    target_channel, target_received = flat_beats(env, target)
+    first.aborted = True
+    written, effect = await meet_abort(env, target_channel, offset, write_delay, take_delay)
+    env.re_source.clear()
+    await wait_for(dut, "the offered beats taken", lambda: env.ch_source.empty()
+                   and env.re_source.empty(), HANG_LIMIT)
+    starts = [(cycle, tag) for cycle, tag in env.ch_source.starts_taken() if cycle >= start]
+    taken_at = [cycle for cycle, tag in starts if tag == target.job.tag]
+    if not taken_at or effect - taken_at[0] != offset:
+        seen = effect - taken_at[0] if taken_at else None
+        raise CheckError(f"{name}: the abort took effect at offset {seen}, expected {offset}")
+    dut._log.info("%s at offset %+d: start-of-job beat taken in cycle %d, abort in cycle %d",
+                  name, offset, taken_at[0], effect)
+
+    # Let the model end the jobs started before the abort
+    ended, queued = ended_by_abort(jobs, starts, effect)
+    want = jobs if offset > 0 else jobs[:1]
+    check_model(env, f"{name} at offset {offset:+d}", ended, [job.tag for job in want])
+    ch_taken = env.ch_source.taken[marks[0]:]
+    re_taken = env.re_source.taken[marks[1]:]
+    ch_sent = model_beats(stims[0])[0] + model_beats(target)[0]
+    re_resent = model_beats(target)[1] if queued else ()
+    models = {"ch": split_model("ch", jobs, ch_sent, ch_taken, effect),
+              "re": split_model("re", jobs, model_beats(stims[0])[1], re_taken, effect, re_resent)}
+    re_before = sum(cycle < effect for cycle, _, _ in re_taken)
+
+    if not queued:
+        # Expect zero-count records for B and C and idle within the recovery limit
+        expects = [first] + [env.expect(stim, res=set()) for stim in stims[1:]]
+        for job_expect in expects:
+            job_expect.aborted = True
+        await read_records(env, expects, written)
+        await check_idle(env, written, f"{name} at offset {offset:+d}")
+        check_accepted(env, first, re_before)
+
+        # Accept a missing skip event, because the abort drops a held beat without one
+        events = await read_events(env)
+        framing = events[regs.EV_FRAMING_CH]
+        env.log.info("%d channel framing events, the model raises %d before the abort", framing,
+                     models["ch"].events)
+        if framing not in (0, models["ch"].events):
+            raise CheckError(f"{framing} channel framing events, expected 0 or "
+                             f"{models['ch'].events}")
+        await check_events(env, {"FRAMING_RE": 0, "PRB_ERASED": 0, "ABORT": 1})
+
+        # Restart with a job pushed after the abort
+        restart = make_stimulus(qpsk_job(rng, base + 5, 1, 150), 1000 * base + 5)
+        await env.run_job(restart)
+        await env.finish()
+        return
+
+    # Restart the RE stream with the start of the job that the channel stream took
+    expects = []
+    for stim in stims[1:]:
+        tag = stim.job.tag
+        for index, prb in enumerate(stim.prbs):
+            prb.erased = models["ch"].outcome(tag).prbs[index].erased
+            prb.re_erased = models["re"].outcome(tag).prbs[index].erased
+        expects.append(env.expect(stim))
+    skipped = [prb.erased and prb.re_erased for stim in stims[1:-1] for prb in stim.prbs]
+    if not all(skipped) or any(prb.erased or prb.re_erased for prb in target.prbs):
+        raise CheckError(f"{name}: the model does not erase exactly the PRBs of the skipped jobs")
+    env.re_source.send_beats(target_received)
+    dut._log.info("RE stream restarted on tag %d", target.job.tag)
+    await read_records(env, [first], written, HANG_LIMIT)
+    check_accepted(env, first, re_before)
+    for job_expect in expects:
+        await check_record(env, job_expect)
+    await env.wait_idle(limit=HANG_LIMIT)
+    erased = sum(prb.erased for stim in stims[1:] for prb in stim.prbs)
+    await check_events(env, {"FRAMING_CH": models["ch"].events, "FRAMING_RE": models["re"].events,
+                             "PRB_ERASED": erased, "ABORT": 1})
+    await env.finish()
+
+
+async def run_sweep(dut, seed, skip):
+    env = await start_env(dut, seed)
+    rng = random.Random(seed)
+    write_delay = await write_latency(env)
+    for index, offset in enumerate(SWEEP_OFFSETS):
+        await sweep_point(env, rng, skip, offset, 20 + 10 * index, write_delay)
+
+
+@cocotb.test()
+async def test_restart_abort_sweep(dut):
+    await run_sweep(dut, 561, skip=False)
+
+
+@cocotb.test()
+async def test_restart_abort_sweep_skip(dut):
+    await run_sweep(dut, 562, skip=True)
+
