@@ -662,3 +662,82 @@ async def test_restart_abort_sweep(dut):
 async def test_restart_abort_sweep_skip(dut):
     await run_sweep(dut, 562, skip=True)
 
+
+# After an abort, the RE stream starts a queued later job before the channel stream
+
+# Cycles for which the RE stream waits on C before the channel stream sends it
+RE_LEAD_CYCLES = 200
+
+
+@cocotb.test()
+async def test_restart_re_queued_later(dut):
+    env = await start_env(dut, 571)
+    rng = random.Random(571)
+    jobs = [qpsk_job(rng, 71, 1, 10), qpsk_job(rng, 72, 2, 40), qpsk_job(rng, 73, 1, 60)]
+    stims = [make_stimulus(job, 57100 + index) for index, job in enumerate(jobs)]
+    for stim in stims:
+        await env.push(stim.job)
+    dut._log.info("jobs A, B and C pushed with tags 71, 72 and 73")
+
+    # Abort A once some of its REs have left, without flush
+    first = env.expect(stims[0])
+    env.send(stims[0])
+    await wait_for(dut, "the first REs of A", lambda: env.res_left.get(71, 0) >= RES_BEFORE_ABORT,
+                   HANG_LIMIT)
+    written, effect = await abort_now(env, [first])
+    status = await env.status()
+    dut._log.info("abort took effect in cycle %d with %d REs of A out, STATUS %s", effect,
+                  env.res_left.get(71, 0), status)
+    ended, queued = ended_by_abort(jobs, env.ch_source.starts_taken(), effect)
+    check_model(env, "abort of A", ended, (71,), queued, (72, 73))
+
+    # Let the model judge C's start on both streams, which skips B
+    await wait_for(dut, "the last offered beat of A", lambda: env.ch_source.empty()
+                   and env.re_source.empty(), RECOVERY_LIMIT)
+    models = feed_abort(env, jobs, stims[0], effect, stims[2])
+    for index, prb in enumerate(stims[1].prbs):
+        prb.erased = models["ch"].outcome(72).prbs[index].erased
+        prb.re_erased = models["re"].outcome(72).prbs[index].erased
+    if not all(prb.erased and prb.re_erased for prb in stims[1].prbs):
+        raise CheckError("the model does not erase every PRB of B on both streams")
+    if models["ch"].events != 1 or models["re"].events != 1:
+        raise CheckError(f"the model raises {models['ch'].events} channel and "
+                         f"{models['re'].events} RE framing events, expected one each")
+    expects = [env.expect(stims[1]), env.expect(stims[2])]
+
+    # Send C on the RE stream first and hold the channel stream back
+    channel, received = flat_beats(env, stims[2])
+    env.re_source.send_beats(received)
+    await wait_for(dut, "C's start-of-job beat on the RE port",
+                   lambda: 73 in [tag for cycle, tag in env.re_source.starts_taken()
+                                  if cycle >= effect], HANG_LIMIT)
+    await ClockCycles(dut.clk, RE_LEAD_CYCLES)
+    re_start = [cycle for cycle, tag in env.re_source.starts_taken() if tag == 73][0]
+    waiting = len([cycle for cycle, _, _ in env.re_source.taken if cycle >= re_start])
+    dut._log.info("RE port took C's start-of-job beat in cycle %d and %d beats by cycle %d",
+                  re_start, waiting, clock_cycle())
+
+    # Start C on the channel stream, which skips B
+    env.ch_source.send_beats(channel)
+    await wait_for(dut, "C's start-of-job beat on the channel port",
+                   lambda: 73 in [tag for _, tag in env.ch_source.starts_taken()], HANG_LIMIT)
+    ch_start = [cycle for cycle, tag in env.ch_source.starts_taken() if tag == 73][0]
+    if ch_start <= re_start:
+        raise CheckError(f"the channel port took C's start in cycle {ch_start}, not after the RE "
+                         f"port in cycle {re_start}")
+    dut._log.info("channel port took C's start-of-job beat in cycle %d", ch_start)
+
+    # Expect A aborted, B erased whole, C bit-exact and idle within the recovery limit
+    await check_record(env, first)
+    for job_expect in expects:
+        await check_record(env, job_expect)
+    await wait_for(dut, "the last RE beat of C", env.re_source.empty, HANG_LIMIT)
+    last_beat = env.re_source.taken[-1][0]
+    while not (await env.status())["idle"]:
+        if clock_cycle() - last_beat > RECOVERY_LIMIT:
+            raise CheckError(f"not idle {RECOVERY_LIMIT} cycles after the last RE beat of C")
+    dut._log.info("idle %d cycles after the last RE beat of C, %d after its channel start",
+                  clock_cycle() - last_beat, clock_cycle() - ch_start)
+    await check_events(env, {"FRAMING_CH": models["ch"].events, "FRAMING_RE": models["re"].events,
+                             "PRB_ERASED": len(stims[1].prbs), "ABORT": 1})
+    await env.finish()
