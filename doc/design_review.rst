@@ -834,7 +834,7 @@ a ``REC_POP`` cannot meet an abort, because all three are writes. The budgets ho
 start-of-job beats are held on the channel stream, the count runs from 0 to 16, and at most 16
 records are written in the abort cycle, for which the ring reservation always has room. The
 removed jobs hold no work, so the recovery time does not change. Rows AP-1 to AP-7 are the faults
-shown. No fix is decided yet, and every test named is to be added.
+shown, each with the fix that was made and the tests that cover it.
 
 .. list-table::
    :header-rows: 1
@@ -856,13 +856,15 @@ shown. No fix is decided yet, and every test named is to be added.
        buffers drop one cycle late, a start-of-job beat taken in the abort cycle is lost, and its
        job does not start
      - high
-     - open. tdm_ingest and the queue act on the write in the cycle in which it takes effect. The
-       queue offers no job in that cycle and the framing blocks take no beat in it, so the count,
-       the drop and the removal see one state. The interface table gets a row for an abort that
-       meets the take of a job from the queue
-     - ``ingest_abort.test_abort_meets_pop``, ``top_abort_pop_cycle`` with the write moved from 3
-       cycles before to 3 cycles after the pop, for a plain start and for the last pop of a skip
-       (to be added)
+     - tdm_ingest registers, in the cycle in which the write takes effect, how many queue
+       entries the start-of-job beats held on the channel stream cover, and tdm_ctl removes that
+       many jobs in the cycle after it. The queue offers no job in either cycle, so the count and
+       the removal see one queue. Each input buffer drops, from the cycle after the abort, the
+       beats that it held at the end of the cycle in which the write took effect, and keeps a beat
+       taken in that cycle
+     - ``ingest_abort``, ``ctl``, ``top_restart_taken_start``, ``top_restart_abort_sweep`` and
+       ``top_restart_abort_sweep_skip`` (the write from 4 cycles before to 4 cycles after the
+       transfer of the start-of-job beat)
    * - AP-2
      - the count takes the beats of both input buffers. With the queue ``[A, B]``, the RE port
        takes the start-of-job beat of A before the channel port has taken that of A, and the RE
@@ -871,9 +873,9 @@ shown. No fix is decided yet, and every test named is to be added.
        so the upstream sends its start-of-job beats, which the block then discards as a tag that
        is not queued
      - high
-     - open. Only beats of the channel stream are counted, because an RE-stream beat does not
-       start a job. RE-stream beats are dropped without being counted
-     - ``top_abort_re_ahead`` (to be added)
+     - only the beats held on the channel stream are counted. The beats held on the RE stream are
+       dropped without being counted
+     - ``ingest_abort``, ``top_restart_re_start_resent``
    * - AP-3
      - only the two-entry buffers drop their beats. The RE framing that waits on the start-of-job
        beat of A (AP-2) keeps it through the abort, and A starts on the RE stream with it once the
@@ -884,11 +886,10 @@ shown. No fix is decided yet, and every test named is to be added.
        counted, B and C stay queued, the upstream sends D next, and B and C complete with every
        PRB erased and a framing event instead of zero-count ABORTED records
      - high
-     - open. The plan names every place that holds a beat (the two-entry buffer, the beat under
-       decision in the framing block and the kept beat of a skip). All of them are dropped in the
-       abort cycle, and those of the channel stream are counted
-     - ``ingest_abort.test_abort_held_beats`` with the beat in each place on each stream,
-       ``top_abort_skip_held`` (to be added)
+     - the framing blocks read their beat from the output register of the input buffer, and the
+       kept beat of a skip is that register, so the two entries of each input buffer are every
+       place that holds a beat. Both are dropped, and those of the channel stream are counted
+     - ``ingest_abort``, ``top_restart_held_skip``, ``top_restart_abort_sweep_skip``
    * - AP-4
      - a start-of-job beat can be taken before its job is pushed. While A runs and the channel
        buffer is full, the channel port takes the start-of-job beat of B, which waits for a free
@@ -899,11 +900,10 @@ shown. No fix is decided yet, and every test named is to be added.
        with the tag of a running job behaves in the same way when a new push takes that tag before
        the beat is handled
      - medium
-     - open. The interface document states that you must not send the start-of-job beat of a job
-       on either stream before the B response of its push, and that a beat taken earlier is
-       judged against the queue of the cycle in which the block acts on it, the abort cycle
-       included
-     - ``top_abort_beat_before_push`` (to be added)
+     - the interface document asks you to send a job's start-of-job beat only after the B
+       response of its push, and states that a beat taken earlier is judged when the block acts
+       on it, which is not defined
+     - none, because the outcome is not defined
    * - AP-5
      - the interface document lets the RE stream start only jobs in its list, and after an abort
        only jobs that the channel stream has started since. The ingest document, section "Framing
@@ -914,9 +914,10 @@ shown. No fix is decided yet, and every test named is to be added.
        data of C, and the RE stream waits for the data of B, which the upstream does not send, so
        the block holds B until the next abort
      - medium
-     - open. The two documents give one rule. The proposal is the rule of the ingest document,
-       stated in the interface document for normal operation and after an abort
-     - ``ingest_framing_re.test_queued_later_job``, ``top_abort_re_skip`` (to be added)
+     - the interface document now gives the rule of the ingest document, in normal operation
+       and after an abort: the RE stream takes a later job that is still queued and waits until
+       the channel stream has started it
+     - ``top_restart_later_job``, ``top_restart_re_queued_later``
    * - AP-6
      - a start-of-job beat that skips queued jobs, or that ends a running job before its last PRB,
        raises one framing event. When such a beat is held at the abort (queue ``[A, B, C]``, beat
@@ -924,9 +925,9 @@ shown. No fix is decided yet, and every test named is to be added.
        under the section "Abort", and neither says whether its event is raised. ``EVENT_COUNT[0]``
        and the error log then differ by one between two readings
      - low
-     - open. A beat discarded at the abort raises no framing event, and the interface document
-       says so
-     - ``top_abort_events`` (to be added)
+     - a beat dropped at the abort raises no event, and the interface document says so. A skip
+       that the block had begun before the abort keeps the event that it raised
+     - ``top_restart_taken_start``, ``top_restart_abort_sweep_skip``
    * - AP-7
      - the other documents keep the old rules. The ingest document, section "Abort", discards
        beats until the start-of-job beat of the queue head, so after an abort with the queue
@@ -938,6 +939,7 @@ shown. No fix is decided yet, and every test named is to be added.
        removes a started job, whose record you can read and remove while an ended job still waits
        for its record
      - low
-     - open. The ingest and architecture documents and the section "Descriptor and push" are
-       brought into line with the interface document
-     - ``ingest_abort.test_later_job_after_abort`` (to be added)
+     - the ingest document, the error table of the architecture document and the section
+       "Descriptor and push" of the interface document now state the rule of the interface
+       document
+     - ``ingest_abort``, ``top_restart_later_job``

@@ -274,6 +274,19 @@ Top-level tests
        the block must be idle within 2,000 cycles
      - the kept beat of a skip counted at the abort
      - AP-3
+   * - ``top_restart_abort_sweep``, ``top_restart_abort_sweep_skip``
+     - the abort write taking effect at every offset from 4 cycles before to 4 cycles after the
+       transfer of the start-of-job beat of B, and of a beat of C that skips B. The model decides
+       from the transfer cycles which jobs the abort ends. Records by tag, events, idle within
+       2,000 cycles when no job stays queued, and a restart on each job still queued, bit-exact
+     - an abort that meets the take of a job from the queue
+     - AP-1, AP-3, AP-6
+   * - ``top_restart_re_queued_later``
+     - after an abort with B and C queued, the RE port takes the start-of-job beat of C before
+       the channel stream starts it, then the channel stream sends C, which skips B. B must leave
+       with every PRB erased, C bit-exact, with one framing event on each stream
+     - RE stream waiting for a later queued job
+     - AP-5
    * - ``top_restart_re_start_resent``
      - the RE port takes the start-of-job beat of B before the channel stream has started B,
        then an abort. B stays queued, its RE start-of-job beat is sent again, and B must leave
