@@ -131,7 +131,7 @@ module tdm_ingest_frame
           end else if (!head_valid) begin
             // A start with no job queued is dropped silently
             beat_ready = !head_pending;
-          end else if (beat_tag == head_job.tag || (!hunt && later_match)) begin
+          end else if (beat_tag == head_job.tag || later_match) begin
             // A later job's tag starts the job ahead of it at once, erases all of it and keeps
             // the beat. Its erased records hold channel entries, which only its REs can free once
             // it has started, so a long job would otherwise wait for entries forever.
@@ -185,6 +185,22 @@ module tdm_ingest_frame
               beat_ready = 1'b1;
               next_prb_next = next_prb + PRB_W'(1);
               job_active_next = !ends_job(next_prb, last_prb);
+              state_next = ST_DRAIN;
+            end
+          end else if (beat_prb == next_prb && beat.last) begin
+            // A PRB that ends on its first beat is erased, and the stream drains
+            fault = 1'b1;
+            cmd_valid = 1'b1;
+            cmd_kind = CMD_FILL;
+            cmd_prb = beat_prb;
+            cmd_prb_end = beat_prb;
+            cmd_first = (beat_prb == job.first_prb);
+            cmd_last = ends_job(beat_prb, last_prb);
+            if (cmd_ready) begin
+              beat_ready = 1'b1;
+              first_pending_next = 1'b0;
+              next_prb_next = beat_prb + PRB_W'(1);
+              job_active_next = !ends_job(beat_prb, last_prb);
               state_next = ST_DRAIN;
             end
           end else if (beat_prb == next_prb) begin
