@@ -518,6 +518,104 @@ async def test_abort(dut):
     await bench.run(prbs)
 
 
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_abort_prb_flags(dut):
+    """An abort inside a PRB whose bank alone carries its PRB flags. Every RE of that PRB must
+    leave with the same tuser bits 5 to 8, and the next PRB of the ended job with its own."""
+    bench = Bench(dut, seed=24, in_stall=0.2, out_stall=0.3)
+    await bench.start()
+    rng = random.Random(2424)
+    clear = {"erased": 0, "rank_def": 0, "capped": 0, "recomputed": 0}
+    cases = [
+        ("erased bank after a recompute", dict(erase=True, recomputed=True, header={}),
+         dict(clear, erased=1, recomputed=1)),
+        ("capped and rank-deficient header after a recompute",
+         dict(erase=False, recomputed=True, header={"erased": 0, "rank_def": 1, "capped": 1}),
+         dict(clear, rank_def=1, capped=1, recomputed=1)),
+        ("capped header", dict(erase=False, recomputed=False,
+                               header={"erased": 0, "rank_def": 0, "capped": 1}),
+         dict(clear, capped=1)),
+    ]
+
+    async def send(item):
+        dut.list_valid.value = 1
+        dut.list_data.value = item.token
+        dut.y0_valid.value = 1
+        dut.y0_data.value = item.y0
+        while True:
+            await ReadOnly()
+            taken = int(dut.list_ready.value)
+            await RisingEdge(dut.clk)
+            if taken:
+                break
+        dut.list_valid.value = 0
+        dut.y0_valid.value = 0
+
+    for run, (name, bank, expected_flags) in enumerate(cases):
+        job = random_job(rng, layers=4, seq=3 + run)
+        prb = build_prb(rng, job, 2 * run, 10, 127, header_flags=bank["header"])
+        prb.erase = bank["erase"]
+        prb.recomputed = bank["recomputed"]
+        abort_at = rng.randint(2, 6)
+
+        # Next PRB of the same job, reaching the unit only after the abort
+        next_flags = {"erased": 0, "rank_def": 1, "capped": 0, "recomputed": 0}
+        later = []
+        for re_idx in range(3):
+            token_flags = flags(first_of_prb=int(re_idx == 0), last_of_prb=int(re_idx == 2))
+            later.append(tw.token_word(job, 2 * run + 1, re_idx, token_flags, next_flags))
+        total = len(prb.items) + len(later)
+        outputs = []
+
+        async def collect():
+            while len(outputs) < total:
+                dut.llr_ready.value = int(bench.rng.random() >= bench.out_stall)
+                await ReadOnly()
+                if int(dut.llr_valid.value) and int(dut.llr_ready.value):
+                    outputs.append(tw.llr_fields(int(dut.llr_data.value)))
+                await RisingEdge(dut.clk)
+            dut.llr_ready.value = 0
+
+        # Load the bank, then send REs up to the abort while the job is live
+        dut._log.info("run %d: %s, abort after %d of %d REs", run, name, abort_at,
+                      len(prb.items))
+        await bench.loader([prb])
+        collector = cocotb.start_soon(collect())
+        for item in prb.items[:abort_at]:
+            await send(item)
+
+        # Abort, then send the rest of the PRB and the next PRB as an ended job
+        dut.abort.value = 1
+        dut.ended.value = 1 << job.seq
+        await RisingEdge(dut.clk)
+        dut.abort.value = 0
+        for item in prb.items[abort_at:]:
+            await send(item)
+        for token in later:
+            await send(Item(token, tw.y0_word(np.zeros((8, 2))), None))
+        await collector
+
+        # Check order, the erased bit and the PRB flags of every RE
+        for index, got in enumerate(outputs):
+            in_prb = index < len(prb.items)
+            prb_index = 2 * run if in_prb else 2 * run + 1
+            re_idx = index if in_prb else index - len(prb.items)
+            assert (got["prb"], got["re_idx"]) == (prb_index, re_idx), f"RE {index} out of order"
+            if not in_prb or index >= abort_at:
+                assert got["flags"]["erased"], f"RE {index} taken after the abort is not erased"
+            want = expected_flags if in_prb else next_flags
+            assert got["prb_flags"] == want, \
+                f"run {run}: PRB {prb_index} RE {re_idx} has PRB flags {got['prb_flags']}, expected {want}"
+        dut._log.info("run %d: %d REs of PRB %d and %d of PRB %d carry their PRB flags", run,
+                      len(prb.items), 2 * run, len(later), 2 * run + 1)
+
+        await ClockCycles(dut.clk, 4)
+        assert int(dut.busy.value) == 0, "unit busy after the ended REs left"
+        assert int(dut.load_bank_free.value) == 3, "banks not free after the abort"
+        dut.ended.value = 0
+        await RisingEdge(dut.clk)
+
+
 @cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_py3gpp_mapping(dut):
     """Noise-free identity channel: LLR signs give back the bits mapped by py3gpp."""
