@@ -700,8 +700,16 @@ The output word holds the LLR bytes in output order, byte ``n`` in ``llr[n]``, s
 also set for markers, tokens without state and erased banks. ``prb_flags`` also holds the
 flags of the bank's own header, so a PRB recomputed after its first tokens passed the front
 end is still flagged. A bank loaded as erased holds no header words, so ``prb_flags`` also
-gets ``recomputed`` on every token that meets a bank loaded with ``set_recomputed``. Every
-token produces one output word. ``ctl.prb_done`` pulses when a PRB's bank is released. The
+gets ``recomputed`` on every token that meets a bank loaded with ``set_recomputed``.
+
+The abort clears the banks, so a token of an ended job reads no bank. To keep the PRB flags the
+same on every RE of a PRB, ``tdm_llr`` keeps the ``{seq, prb}`` and output ``prb_flags`` of the
+last token that it took, and the abort does not clear them. A token of an ended job with the same
+``{seq, prb}`` gets those flags added to its own. As in the front end, the kept PRB ends when a
+token with ``last_of_prb`` or ``last_of_job`` or a marker is taken, and markers never get the kept
+flags.
+
+Every token produces one output word. ``ctl.prb_done`` pulses when a PRB's bank is released. The
 release happens when the closing token leaves ``llr_o``, and it is skipped when the job has
 ended since, because the abort has already cleared the bank.
 
@@ -717,7 +725,7 @@ Checkers
      - output handshake, a token uses only a valid bank that is not closing and whose tag
        is the token's ``{seq, prb}``, no write or ``set_valid`` into a valid bank, every
        release hits a valid bank, at most 16 REs inside, erased words carry no LLR and no
-       clips
+       clips, consecutive words of one PRB carry the same ``prb_flags``
    * - ``tdm_llr_sign_checker``
      - every LLR byte has the sign of the best candidate's bit and a magnitude from 1 to the
        clip, or is zero when the clip is zero. The clip is the one that the gain lanes applied
@@ -744,7 +752,11 @@ ties, with a small clip, a zero gain and ``M = 1``, with erased REs, banks loade
 tokens without state and markers, and with symbols mapped by py3gpp on a noise-free
 identity channel. It also holds erased REs of a PRB whose bank is loaded late, and it aborts
 with REs inside and a bank loaded for a PRB that has no RE, after which the next job must
-match the model. Its ``test_clip_write_during_job`` lowers ``llr_clip`` to half the clip plus one
+match the model. Its ``test_abort_prb_flags`` aborts inside a PRB whose bank alone carries its
+PRB flags (an erased bank after a recompute, a capped and rank-deficient header after a recompute,
+and a capped header), then sends the rest of the PRB and the next PRB as an ended job. Every RE
+of the aborted PRB must carry the flags of its bank, and every RE of the next PRB those of its
+own tokens. Its ``test_clip_write_during_job`` lowers ``llr_clip`` to half the clip plus one
 while REs of 8-layer PRBs are inside. Every byte must then equal the model's byte under the old or
 the new clip, and the sign checker must not fire.
 

@@ -29,6 +29,10 @@ module tdm_llr_checker
   tdm_llr_t result;
   logic unused_fields;
   logic [COUNT_W-1:0] occupancy;
+  logic prb_open;
+  logic [SEQ_W-1:0] last_seq;
+  logic [PRB_W-1:0] last_prb;
+  tdm_prb_flags_t last_prb_flags;
 
   assign result = tdm_llr_t'(out_data);
   assign unused_fields = ^{result.job, result.prb, result.re_idx, result.prb_flags, result.flags};
@@ -93,6 +97,31 @@ module tdm_llr_checker
   a_clipped_flag : assert property (@(posedge clk) disable iff (!rst_n)
     out_valid |-> result.clipped == (result.clip_count != '0))
   else $error("clipped flag disagrees with the clip count");
+
+  // Track the PRB of the last word out
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prb_open <= 1'b0;
+    end else if (out_valid && out_ready) begin
+      prb_open <= !(result.flags.marker || result.flags.last_of_prb || result.flags.last_of_job);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_valid && out_ready) begin
+      last_seq <= result.job.seq;
+      last_prb <= result.prb;
+      last_prb_flags <= result.prb_flags;
+    end
+  end
+
+  // Every RE of a PRB leaves with the same PRB flags, across an abort as well
+  a_prb_flags_same : assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && prb_open && !result.flags.marker && result.job.seq == last_seq
+    && result.prb == last_prb |-> result.prb_flags == last_prb_flags)
+  else $error("RE %0d of seq %0d PRB %0d has PRB flags %b after %b", $sampled(result.re_idx),
+              $sampled(result.job.seq), $sampled(result.prb), $sampled(result.prb_flags),
+              $sampled(last_prb_flags));
 
 endmodule
 

@@ -68,6 +68,13 @@ module tdm_llr
   logic issue_free;
   logic take_re;
 
+  // PRB flags of the last RE taken, kept across an abort
+  logic kept_valid;
+  logic [SEQ_W-1:0] kept_seq;
+  logic [PRB_W-1:0] kept_prb;
+  tdm_prb_flags_t kept_flags;
+  logic kept_match;
+
   logic issue_valid;
   logic [PHASE_BITS-1:0] issue_phase;
   logic [TAG_BITS-1:0] issue_tag;
@@ -160,6 +167,8 @@ module tdm_llr
   assign marked_erased = needs_bank && bank_erase[token.flags.bank];
   assign issue_free = !issue_valid || (issue_phase == PHASE_BITS'(PHASES - 1));
   assign take_re = pair_valid && advance && issue_free && (bank_ready || !needs_bank);
+  assign kept_match = kept_valid && !needs_bank && !token.flags.marker
+                   && (kept_seq == token.job.seq) && (kept_prb == token.prb);
   assign list_i.ready = take_re;
   assign y0_i.ready = take_re;
 
@@ -202,10 +211,35 @@ module tdm_llr
     // first tokens of the PRB before the hit and the header of an erased bank is not read
     meta_new.prb_flags.recomputed = meta_new.prb_flags.recomputed
                                  || (needs_bank && bank_recomputed[token.flags.bank]);
+
+    // Give the REs that an abort ends the flags that the bank gave the earlier REs of the PRB
+    if (kept_match) begin
+      meta_new.prb_flags = meta_new.prb_flags | kept_flags;
+    end
+
     meta_new.erased = meta_new.flags.erased;
     meta_new.release_bank = needs_bank && token.flags.last_of_prb;
     meta_new.bank = token.flags.bank;
     meta_new.gain = bank_hdr[token.flags.bank].gain;
+  end
+
+  // Keep the flags of the PRB in progress. The abort clears the banks but not these, and the
+  // entry ends with the PRB or the job, because a sequence number names a new job only after the
+  // last token of the old one.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept_valid <= 1'b0;
+    end else if (take_re) begin
+      kept_valid <= !(token.flags.marker || token.flags.last_of_prb || token.flags.last_of_job);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_re) begin
+      kept_seq <= token.job.seq;
+      kept_prb <= token.prb;
+      kept_flags <= meta_new.prb_flags;
+    end
   end
 
   // Side rings, indexed by the RE tag
