@@ -144,6 +144,17 @@ Missed targets and missing features
 Weaknesses found by review or probes
 ------------------------------------
 
+* The ingest unit bench plays tdm_ctl and spaces two aborts at least 4 cycles apart, as the
+  register port does, so aborts closer than that are not tested. The count of held job starts
+  that tdm_ctl reads in the cycle after the write relies on the queue taking no push and no pop in
+  the cycle in which the write takes effect and the cycle after it, which the control checker
+  asserts.
+* Whether the abort drops a skipping start-of-job beat before the block has acted on it cannot be
+  seen at the ports, so ``top_restart_abort_sweep_skip`` accepts 0 or 1 channel framing events
+  when the write takes effect one cycle after the beat was taken.
+* A ``WATCHDOG`` report held behind a front-end event takes the stages that stop enumerating in
+  the meantime under its own name, so those REs get no log entry of their own.
+
 * Parity is kept per word, so a state data word with an even number of flips is read as good.
   The same holds for the same even flips in a header word and its copy, outside ``job.seq`` and
   ``prb``, whose name is checked against the oldest live channel entry.
