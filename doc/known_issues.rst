@@ -154,7 +154,6 @@ Weaknesses found by review or probes
   when the write takes effect one cycle after the beat was taken.
 * A ``WATCHDOG`` report held behind a front-end event takes the stages that stop enumerating in
   the meantime under its own name, so those REs get no log entry of their own.
-
 * Parity is kept per word, so a state data word with an even number of flips is read as good.
   The same holds for the same even flips in a header word and its copy, outside ``job.seq`` and
   ``prb``, whose name is checked against the oldest live channel entry.
