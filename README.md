@@ -43,9 +43,9 @@ known-issues list gives every miss with its reason.
 
 | target | figure | limit | measured by | commit |
 |---|---|---|---|---|
-| cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB with delta 0.75, swap cap 255, `M` 8, `C` 4.0, LLL and adaptive expansion on, channels and noise as in the model document's section "Stimulus", both input streams sending without pauses (the channel stream free to run ahead of the RE stream as far as the buffers allow) and the output never stalled. The figure holds under these conditions only, because a delta up to 0.99 takes more cycles and an upstream that sends each PRB's channel only after the REs of the PRB before it gets a lower rate | 5.785, all 39,312 REs bit-exact | at most 6.0 | `make throughput` | `d7785c4` |
-| preprocessing cycles per PRB, same run | 664.8 | at most 800 | `make throughput` | `d7785c4` |
-| tightened REs, same run | 0 | 0 | `make throughput` | `d7785c4` |
+| cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB with delta 0.75, swap cap 255, `M` 8, `C` 4.0, LLL and adaptive expansion on, channels and noise as in the model document's section "Stimulus", both input streams sending without pauses (the channel stream free to run ahead of the RE stream as far as the buffers allow) and the output never stalled. The figure holds under these conditions only, because a delta up to 0.99 takes more cycles and an upstream that sends each PRB's channel only after the REs of the PRB before it gets a lower rate | 5.785, all 39,312 REs bit-exact | at most 6.0 | `make throughput` | `7b4774d` |
+| preprocessing cycles per PRB, same run | 664.8 | at most 800 | `make throughput` | `7b4774d` |
+| tightened REs, same run | 0 | 0 | `make throughput` | `7b4774d` |
 | RTL LLRs against the bit-true model | bit-exact on every test | bit-exact | `make test` | `35a79b1` |
 | hard-decision BER against QRM-MLD, 48,000 vectors per point | no point missed. Neither detector erred at any of the six points, so no ratio is resolved (BER of both below 7.8e-6 to 1.3e-6) | 1.5x at 4x4, 4x at 8x8 | `make accuracy` | `b4b1241` |
 | the two ill-conditioned 8x8 64QAM draws that missed before | bit-exact, and every hard decision equal to the floating-point detector | equal | `make test` (`top_accuracy_draws`) | `b8a0f00` |
