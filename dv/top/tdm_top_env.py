@@ -40,6 +40,14 @@ U_PRB_SHIFT = 13
 U_TAG_SHIFT = 22
 PRB_FLAG_BITS = (U_RANK_DEF, U_CAPPED, U_RECOMPUTED, U_PRB_ERASED)
 
+# Register values after reset
+RESET_VALUES = {
+    "ID": regs.ID_VALUE, "STATUS": 1, "IRQ_STATUS": 0, "IRQ_ENABLE": 0,
+    "WATCHDOG": regs.WATCHDOG_RESET, "RE_INTERVAL": regs.RE_INTERVAL_RESET,
+    "WATERMARK": regs.WATERMARK_RESET, "TIGHT_SHIFT": regs.TIGHT_SHIFT_RESET,
+    "LLR_CLIP": regs.LLR_CLIP_RESET, "PUSH_RESULT": 0, "REC0": 0, "LOG_STATUS": 0, "LOG0": 0,
+}
+
 IDLE_INPUTS = {
     "s_axil_awvalid": 0, "s_axil_awaddr": 0, "s_axil_awprot": 0, "s_axil_wvalid": 0,
     "s_axil_wdata": 0, "s_axil_wstrb": 0xF, "s_axil_bready": 0, "s_axil_arvalid": 0,
@@ -895,6 +903,29 @@ class TopEnv:
         return task
 
 
+async def check_after_reset(env, cycles=4):
+    """Release reset as an ID read starts, then check a write and the reset values."""
+    read = await env.reset(cycles=cycles, access=env.read(regs.ID))
+    identifier = await read
+    if identifier != regs.ID_VALUE:
+        raise CheckError(f"first read after reset returned {identifier:#010x}")
+
+    # Write in the first cycles as well
+    await env.write(regs.IRQ_ENABLE, 0xF)
+    if await env.read(regs.IRQ_ENABLE) != 0xF:
+        raise CheckError("IRQ_ENABLE write after reset lost")
+    await env.write(regs.IRQ_ENABLE, 0)
+
+    # Check the reset values
+    for name, value in RESET_VALUES.items():
+        seen = await env.read(getattr(regs, name))
+        if seen != value:
+            raise CheckError(f"{name} reads {seen:#010x} after reset, expected {value:#010x}")
+    for k in range(regs.EV_CLASSES):
+        if await env.read(regs.event_count(k)):
+            raise CheckError(f"EVENT_COUNT[{k}] not cleared by reset")
+
+
 # Port watching
 
 class TransferLog:
@@ -945,6 +976,13 @@ async def pop_log_entry(env):
     return {"events": regs.field(word0, "LOG0_EVENTS"), "source": regs.field(word0, "LOG0_SOURCE"),
             "reason": regs.field(word0, "LOG0_REASON"), "prb": regs.field(word1, "LOG1_PRB"),
             "tag": regs.field(word1, "LOG1_TAG")}
+
+
+async def drain_log(env):
+    entries = []
+    while (entry := await pop_log_entry(env)) is not None:
+        entries.append(entry)
+    return entries
 
 
 def watch_read_data(env):

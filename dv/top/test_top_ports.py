@@ -11,12 +11,11 @@ import tdm_regs as regs
 from tdm_model.job import Job
 from tdm_top_env import (PRB_FLAG_BITS, RE_PER_PRB, U_ABORTED, U_CAPPED, U_ERASED, U_FIRST_RE,
                          U_PRB_SHIFT, U_RANK_DEF, U_TAG_SHIFT, U_WATCHDOG, CheckError, JobExpect,
-                         JobStim, PrbExpect, TopEnv, TransferLog, bit, make_stimulus, pop_log_entry,
-                         random_job, setup, watch_output, watch_read_data)
+                         JobStim, PrbExpect, TopEnv, TransferLog, bit, check_after_reset, drain_log,
+                         make_stimulus, random_job, setup, watch_output, watch_read_data)
 from test_top_corner import duplicate_columns, model_states
 from test_top_errors import clear_events, report_recovery
 from test_top_recovery import correlated_channel
-from test_top_reset import RESET_VALUES
 
 
 def tag_of(user):
@@ -43,13 +42,6 @@ async def start_env(dut, seed):
     env = await setup(dut, seed, input_gaps=0.0, backpressure=0.0)
     watch_read_data(env)
     return env
-
-
-async def drain_log(env):
-    entries = []
-    while (entry := await pop_log_entry(env)) is not None:
-        entries.append(entry)
-    return entries
 
 
 # Watchdog log entries
@@ -345,25 +337,6 @@ async def stall_on_last_beat(env, limit=40000):
         dut.m_axis_llr_tready.value = 1
         if env.cycle - start > limit:
             raise CheckError(f"no output beat with tlast within {limit} cycles")
-
-
-async def check_after_reset(env):
-    # Read and write in the first cycles after reset, then check the reset values
-    read = await env.reset(cycles=4, access=env.read(regs.ID))
-    identifier = await read
-    if identifier != regs.ID_VALUE:
-        raise CheckError(f"first read after reset returned {identifier:#010x}")
-    await env.write(regs.IRQ_ENABLE, 0xF)
-    if await env.read(regs.IRQ_ENABLE) != 0xF:
-        raise CheckError("IRQ_ENABLE write after reset lost")
-    await env.write(regs.IRQ_ENABLE, 0)
-    for name, value in RESET_VALUES.items():
-        seen = await env.read(getattr(regs, name))
-        if seen != value:
-            raise CheckError(f"{name} reads {seen:#010x} after reset, expected {value:#010x}")
-    for k in range(regs.EV_CLASSES):
-        if await env.read(regs.event_count(k)):
-            raise CheckError(f"EVENT_COUNT[{k}] not cleared by reset")
 
 
 @cocotb.test()

@@ -7,7 +7,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 import tdm_regs as regs
 from tdm_model import bittrue, stimulus, sweep
 from tdm_model.job import Job
-from tdm_top_env import RE_PER_PRB, CheckError, PrbData, allow_replays, make_stimulus, setup
+from tdm_top_env import (RE_PER_PRB, CheckError, PrbData, allow_replays, drain_log,
+                         make_stimulus, setup)
 from test_top_errors import clear_events, read_events, report_recovery, timed_job
 
 # Exponential transmit correlation and stimulus seed of the PRB with the most swaps found
@@ -144,15 +145,7 @@ async def test_abort_during_recompute(dut):
 
 async def read_log(env):
     """Pop every error log entry as (events, PRB, tag)."""
-    entries = []
-    while True:
-        word0 = await env.read(regs.LOG0)
-        if not word0 & regs.LOG0_VALID:
-            return entries
-        word1 = await env.read(regs.LOG1)
-        await env.write(regs.LOG_POP, 0)
-        entries.append((regs.field(word0, "LOG0_EVENTS"), regs.field(word1, "LOG1_PRB"),
-                        regs.field(word1, "LOG1_TAG")))
+    return [(entry["events"], entry["prb"], entry["tag"]) for entry in await drain_log(env)]
 
 
 async def check_hit(env, prb_number, tag):

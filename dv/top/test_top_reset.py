@@ -5,15 +5,7 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-import tdm_regs as regs
-from tdm_top_env import CheckError, make_stimulus, random_job, setup
-
-RESET_VALUES = {
-    "ID": regs.ID_VALUE, "STATUS": 1, "IRQ_STATUS": 0, "IRQ_ENABLE": 0,
-    "WATCHDOG": regs.WATCHDOG_RESET, "RE_INTERVAL": regs.RE_INTERVAL_RESET,
-    "WATERMARK": regs.WATERMARK_RESET, "TIGHT_SHIFT": regs.TIGHT_SHIFT_RESET,
-    "LLR_CLIP": regs.LLR_CLIP_RESET, "PUSH_RESULT": 0, "REC0": 0, "LOG_STATUS": 0, "LOG0": 0,
-}
+from tdm_top_env import CheckError, check_after_reset, make_stimulus, random_job, setup
 
 
 async def wait_checked(env, count, limit=60000):
@@ -36,24 +28,8 @@ async def reset_in_traffic(dut, env, rng, after_res, settings):
     await wait_checked(env, env.scoreboard.checked + after_res)
     dut._log.info("reset at cycle %d with %d REs still expected", env.cycle, len(env.scoreboard.queue))
 
-    # Release reset in the cycle in which the register read starts
-    read = await env.reset(cycles=5, access=env.read(regs.ID))
-    identifier = await read
-    if identifier != regs.ID_VALUE:
-        raise CheckError(f"first read after reset returned {identifier:#010x}")
-
-    # Check a write in the first cycles as well, and the reset values
-    await env.write(regs.IRQ_ENABLE, 0xF)
-    if await env.read(regs.IRQ_ENABLE) != 0xF:
-        raise CheckError("IRQ_ENABLE write after reset lost")
-    await env.write(regs.IRQ_ENABLE, 0)
-    for name, value in RESET_VALUES.items():
-        seen = await env.read(getattr(regs, name))
-        if seen != value:
-            raise CheckError(f"{name} reads {seen:#010x} after reset, expected {value:#010x}")
-    for k in range(regs.EV_CLASSES):
-        if await env.read(regs.event_count(k)):
-            raise CheckError(f"EVENT_COUNT[{k}] not cleared by reset")
+    # Release reset as the ID read starts and check the registers
+    await check_after_reset(env, cycles=5)
     dut._log.info("registers back at their reset values")
 
 

@@ -8,7 +8,7 @@ from cocotb.triggers import ClockCycles
 import tdm_regs as regs
 from tdm_model import stream
 from tdm_model.framing import FramingModel, ended_by_abort
-from tdm_top_env import (RE_PER_PRB, CheckError, TopEnv, clock_cycle, make_stimulus,
+from tdm_top_env import (RE_PER_PRB, CheckError, TopEnv, clock_cycle, drain_log, make_stimulus,
                          random_job)
 from test_top_errors import RECOVERY_LIMIT, clear_events, read_events
 
@@ -394,19 +394,6 @@ async def test_restart_re_start_resent(dut):
 
 # tlast on the first beat of a PRB
 
-async def read_log(env):
-    """Pop every log entry as (events, source, PRB, tag)."""
-    entries = []
-    while True:
-        word0 = await env.read(regs.LOG0)
-        if not word0 & regs.LOG0_VALID:
-            return entries
-        word1 = await env.read(regs.LOG1)
-        entries.append((regs.field(word0, "LOG0_EVENTS"), regs.field(word0, "LOG0_SOURCE"),
-                        regs.field(word1, "LOG1_PRB"), regs.field(word1, "LOG1_TAG")))
-        await env.write(regs.LOG_POP, 0)
-
-
 async def run_sop_tlast(dut, seed, kind):
     env = await start_env(dut, seed)
     rng = random.Random(seed)
@@ -457,8 +444,9 @@ async def run_sop_tlast(dut, seed, kind):
         if kind == "ch":
             want["PRB_ERASED"] = erased
         await check_events(env, want)
-        framing = [entry for entry in await read_log(env)
-                   if entry[0] & (1 << regs.EV_FRAMING_CH | 1 << regs.EV_FRAMING_RE)]
+        framing = [(entry["events"], entry["source"], entry["prb"], entry["tag"])
+                   for entry in await drain_log(env)
+                   if entry["events"] & (1 << regs.EV_FRAMING_CH | 1 << regs.EV_FRAMING_RE)]
         want_entry = (1 << event_class, regs.SRC_INGEST, number, tag)
         dut._log.info("framing log entries (events, source, PRB, tag) %s", framing)
         if framing != [want_entry]:
