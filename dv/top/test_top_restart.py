@@ -81,19 +81,29 @@ class StreamModel(FramingModel):
         raise CheckError(f"the {self.kind} framing model started no job of tag {tag}")
 
 
+def split_model(kind, jobs, sent, taken, effect, resent=()):
+    """Framing model of one stream fed the beats taken before and after the abort."""
+    model = StreamModel(jobs, kind)
+    early = sum(cycle < effect for cycle, _, _ in taken)
+    model.feed(sent[:early])
+    model.abort()
+    model.feed(sent[early:len(taken)] + list(resent))
+    return model
+
+
 def feed_abort(env, jobs, before, effect, after):
     """Framing models of both streams, fed the beats taken around an abort and then `after`."""
-    models = {}
     sources = {"ch": env.ch_source, "re": env.re_source}
-    for kind, sent, resent in zip(("ch", "re"), model_beats(before), model_beats(after)):
-        model = StreamModel(jobs, kind)
-        taken = [cycle for cycle, _, _ in sources[kind].taken]
-        early = sum(cycle < effect for cycle in taken)
-        model.feed(sent[:early])
-        model.abort()
-        model.feed(sent[early:len(taken)] + resent)
-        models[kind] = model
-    return models
+    return {kind: split_model(kind, jobs, sent, sources[kind].taken, effect, resent)
+            for kind, sent, resent in zip(("ch", "re"), model_beats(before), model_beats(after))}
+
+
+def take_erasures(models, stim):
+    """Mark the PRBs of a job erased on each stream as the framing models erase them."""
+    tag = stim.job.tag
+    for index, prb in enumerate(stim.prbs):
+        prb.erased = models["ch"].outcome(tag).prbs[index].erased
+        prb.re_erased = models["re"].outcome(tag).prbs[index].erased
 
 
 async def wait_for(dut, what, condition, limit):
@@ -199,6 +209,43 @@ def check_model(env, what, ended, want_ended, queued=None, want_queued=()):
         raise CheckError(f"{what}: the model ends tags {tags}, the test expects {list(want_ended)}")
 
 
+async def push_jobs(env, jobs, seed):
+    """Stimuli of the jobs, seeded from the test seed, with every job pushed."""
+    stims = [make_stimulus(job, 100 * seed + index) for index, job in enumerate(jobs)]
+    for stim in stims:
+        await env.push(stim.job)
+    return stims
+
+
+async def abort_and_report(env, first, detail=""):
+    """Abort A, then log how many of its REs left and the STATUS that follows."""
+    written, effect = await abort_now(env, [first])
+    status = await env.status()
+    env.dut._log.info("abort took effect in cycle %d with %d REs of A out%s, STATUS %s", effect,
+                      env.res_left.get(first.job.tag, 0), detail, status)
+    return written, effect, status
+
+
+async def abort_after_res(env, stim):
+    """Send A at full rate and abort it once some of its REs have left."""
+    tag = stim.job.tag
+    first = env.expect(stim)
+    env.send(stim)
+    await wait_for(env.dut, "the first REs of A",
+                   lambda: env.res_left.get(tag, 0) >= RES_BEFORE_ABORT, HANG_LIMIT)
+    _, effect, status = await abort_and_report(env, first)
+    return first, effect, status
+
+
+async def model_skip(env, jobs, stims, effect):
+    """Framing models of A around the abort and then C, with B erased as they erase it."""
+    await wait_for(env.dut, "the last offered beat of A", lambda: env.ch_source.empty()
+                   and env.re_source.empty(), RECOVERY_LIMIT)
+    models = feed_abort(env, jobs, stims[0], effect, stims[2])
+    take_erasures(models, stims[1])
+    return models
+
+
 # After an abort, a start-of-job beat of a queued job behind the head
 
 @cocotb.test()
@@ -206,30 +253,16 @@ async def test_restart_later_job(dut):
     env = await start_env(dut, 501)
     rng = random.Random(501)
     jobs = [qpsk_job(rng, 1, 2, 10), qpsk_job(rng, 2, 1, 40), qpsk_job(rng, 3, 1, 60)]
-    stims = [make_stimulus(job, 50100 + index) for index, job in enumerate(jobs)]
-    for stim in stims:
-        await env.push(stim.job)
+    stims = await push_jobs(env, jobs, 501)
     dut._log.info("jobs A, B and C pushed with tags 1, 2 and 3")
 
     # Run A at full rate and abort it once some of its REs have left
-    first = env.expect(stims[0])
-    env.send(stims[0])
-    await wait_for(dut, "the first REs of A", lambda: env.res_left.get(1, 0) >= RES_BEFORE_ABORT,
-                   HANG_LIMIT)
-    _, effect = await abort_now(env, [first])
-    status = await env.status()
-    dut._log.info("abort took effect in cycle %d with %d REs of A out, STATUS %s", effect,
-                  env.res_left.get(1, 0), status)
+    first, effect, status = await abort_after_res(env, stims[0])
     if status["queued"] != 2:
         raise CheckError(f"{status['queued']} jobs queued after the abort, expected B and C")
 
     # Expect what the framing model makes of C's start behind B
-    await wait_for(dut, "the last offered beat of A", lambda: env.ch_source.empty()
-                   and env.re_source.empty(), RECOVERY_LIMIT)
-    models = feed_abort(env, jobs, stims[0], effect, stims[2])
-    for index, prb in enumerate(stims[1].prbs):
-        prb.erased = models["ch"].outcome(2).prbs[index].erased
-        prb.re_erased = models["re"].outcome(2).prbs[index].erased
+    models = await model_skip(env, jobs, stims, effect)
     if not stims[1].prbs[0].erased or models["ch"].outcome(3).prbs[0].erased:
         raise CheckError("the model does not skip B for C's start-of-job beat")
     expects = [env.expect(stims[1]), env.expect(stims[2])]
@@ -248,11 +281,11 @@ async def test_restart_later_job(dut):
 
 # A start-of-job beat taken by the channel port before an abort
 
-async def send_with_next_start(env, stims, re_count):
-    """A whole on the channel stream and B's start-of-job beat behind it, A's first REs."""
+async def abort_after_next_start(env, jobs, stims, what, want_ended, want_queued):
+    """Abort once the channel port took A whole and B's start-of-job beat, with A's first REs."""
     channel, received = flat_beats(env, stims[0])
     env.ch_source.send_beats(channel + flat_beats(env, stims[1])[0][:1])
-    env.re_source.send_beats(received[:4 * re_count])
+    env.re_source.send_beats(received[:4 * RES_BEFORE_ABORT])
     tag = stims[1].job.tag
     await wait_for(env.dut, f"the start-of-job beat of tag {tag} taken",
                    lambda: tag in [taken for _, taken in env.ch_source.starts_taken()], HANG_LIMIT)
@@ -260,22 +293,24 @@ async def send_with_next_start(env, stims, re_count):
                  len(env.re_source.taken))
     await ClockCycles(env.dut.clk, ABORT_DELAY)
 
+    # Abort and let the model end the jobs whose start was taken
+    expects = [env.expect(stims[0]), env.expect(stims[1], res=set())]
+    written, effect = await abort_now(env, expects)
+    ended, queued = ended_by_abort(jobs, env.ch_source.starts_taken(), effect)
+    check_model(env, what, ended, want_ended, queued, want_queued)
+    return expects, written
+
 
 @cocotb.test()
 async def test_restart_taken_start(dut):
     env = await start_env(dut, 511)
     rng = random.Random(511)
     jobs = [qpsk_job(rng, 11, 8, 10), qpsk_job(rng, 12, 10, 100)]
-    stims = [make_stimulus(job, 51100 + index) for index, job in enumerate(jobs)]
-    for job in jobs:
-        await env.push(job)
+    stims = await push_jobs(env, jobs, 511)
 
     # Abort after B's start was taken, then send nothing more of A or B
-    await send_with_next_start(env, stims, RES_BEFORE_ABORT)
-    expects = [env.expect(stims[0]), env.expect(stims[1], res=set())]
-    written, effect = await abort_now(env, expects)
-    ended, queued = ended_by_abort(jobs, env.ch_source.starts_taken(), effect)
-    check_model(env, "taken start of B", ended, (11, 12), queued, ())
+    expects, written = await abort_after_next_start(env, jobs, stims, "taken start of B",
+                                                    (11, 12), ())
 
     # Expect both ABORTED records, B with zero counts, and idle within the recovery limit
     await read_records(env, expects, written)
@@ -289,15 +324,9 @@ async def test_restart_taken_start_next(dut):
     env = await start_env(dut, 521)
     rng = random.Random(521)
     jobs = [qpsk_job(rng, 21, 8, 10), qpsk_job(rng, 22, 10, 100), qpsk_job(rng, 23, 2, 200)]
-    stims = [make_stimulus(job, 52100 + index) for index, job in enumerate(jobs)]
-    for job in jobs:
-        await env.push(job)
-
-    await send_with_next_start(env, stims, RES_BEFORE_ABORT)
-    expects = [env.expect(stims[0]), env.expect(stims[1], res=set())]
-    written, effect = await abort_now(env, expects)
-    ended, queued = ended_by_abort(jobs, env.ch_source.starts_taken(), effect)
-    check_model(env, "taken start of B, C queued", ended, (21, 22), queued, (23,))
+    stims = await push_jobs(env, jobs, 521)
+    expects, written = await abort_after_next_start(env, jobs, stims, "taken start of B, C queued",
+                                                    (21, 22), (23,))
 
     # Restart both streams at once with C, which is still queued
     last = env.expect(stims[2])
@@ -315,9 +344,7 @@ async def test_restart_held_skip(dut):
     env = await start_env(dut, 531)
     rng = random.Random(531)
     jobs = [qpsk_job(rng, 31, 4, 10), qpsk_job(rng, 32, 10, 100), qpsk_job(rng, 33, 2, 200)]
-    stims = [make_stimulus(job, 53100 + index) for index, job in enumerate(jobs)]
-    for job in jobs:
-        await env.push(job)
+    stims = await push_jobs(env, jobs, 531)
 
     # Cut A after its first PRB with C's start, which skips B and fills the channel buffer
     channel, received = flat_beats(env, stims[0])
@@ -356,9 +383,7 @@ async def test_restart_re_start_resent(dut):
     env = await start_env(dut, 541)
     rng = random.Random(541)
     jobs = [wide_job(rng, 41, 2, 10), qpsk_job(rng, 42, 1, 100)]
-    stims = [make_stimulus(job, 54100 + index) for index, job in enumerate(jobs)]
-    for job in jobs:
-        await env.push(job)
+    stims = await push_jobs(env, jobs, 541)
 
     # Send A whole, then only B's start on the RE stream
     channel, received = flat_beats(env, stims[0])
@@ -369,12 +394,9 @@ async def test_restart_re_start_resent(dut):
     await wait_for(dut, "the RE beats of A taken",
                    lambda: len(env.re_source.taken) >= len(received), HANG_LIMIT)
     await ClockCycles(dut.clk, 20)
-    taken = env.re_source.empty()
-    written, effect = await abort_now(env, [first])
-    status = await env.status()
-    dut._log.info("abort took effect in cycle %d with %d REs of A out, B's start %s by the RE "
-                  "port, STATUS %s", effect, env.res_left.get(41, 0),
-                  "taken" if taken else "not taken", status)
+    taken = "taken" if env.re_source.empty() else "not taken"
+    written, effect, status = await abort_and_report(env, first,
+                                                     f", B's start {taken} by the RE port")
     if status["queued"] != 1:
         raise CheckError(f"{status['queued']} jobs queued after the abort, expected B")
     await read_records(env, [first], written)
@@ -509,16 +531,6 @@ async def meet_abort(env, beats, offset, write_delay, take_delay):
     return written, effect
 
 
-def split_model(kind, jobs, sent, taken, effect, resent=()):
-    """Framing model of one stream fed the beats taken before and after the abort."""
-    model = StreamModel(jobs, kind)
-    early = sum(cycle < effect for cycle, _, _ in taken)
-    model.feed(sent[:early])
-    model.abort()
-    model.feed(sent[early:len(taken)] + list(resent))
-    return model
-
-
 def check_accepted(env, job_expect, beats_before):
     """The REs of an ended job that leave are those whose beats were taken before the abort."""
     most = beats_before // 4
@@ -612,10 +624,7 @@ async def sweep_point(env, rng, skip, offset, base, write_delay):
     # Restart the RE stream with the start of the job that the channel stream took
     expects = []
     for stim in stims[1:]:
-        tag = stim.job.tag
-        for index, prb in enumerate(stim.prbs):
-            prb.erased = models["ch"].outcome(tag).prbs[index].erased
-            prb.re_erased = models["re"].outcome(tag).prbs[index].erased
+        take_erasures(models, stim)
         expects.append(env.expect(stim))
     skipped = [prb.erased and prb.re_erased for stim in stims[1:-1] for prb in stim.prbs]
     if not all(skipped) or any(prb.erased or prb.re_erased for prb in target.prbs):
@@ -662,30 +671,16 @@ async def test_restart_re_queued_later(dut):
     env = await start_env(dut, 571)
     rng = random.Random(571)
     jobs = [qpsk_job(rng, 71, 1, 10), qpsk_job(rng, 72, 2, 40), qpsk_job(rng, 73, 1, 60)]
-    stims = [make_stimulus(job, 57100 + index) for index, job in enumerate(jobs)]
-    for stim in stims:
-        await env.push(stim.job)
+    stims = await push_jobs(env, jobs, 571)
     dut._log.info("jobs A, B and C pushed with tags 71, 72 and 73")
 
     # Abort A once some of its REs have left, without flush
-    first = env.expect(stims[0])
-    env.send(stims[0])
-    await wait_for(dut, "the first REs of A", lambda: env.res_left.get(71, 0) >= RES_BEFORE_ABORT,
-                   HANG_LIMIT)
-    written, effect = await abort_now(env, [first])
-    status = await env.status()
-    dut._log.info("abort took effect in cycle %d with %d REs of A out, STATUS %s", effect,
-                  env.res_left.get(71, 0), status)
+    first, effect, _ = await abort_after_res(env, stims[0])
     ended, queued = ended_by_abort(jobs, env.ch_source.starts_taken(), effect)
     check_model(env, "abort of A", ended, (71,), queued, (72, 73))
 
     # Let the model judge C's start on both streams, which skips B
-    await wait_for(dut, "the last offered beat of A", lambda: env.ch_source.empty()
-                   and env.re_source.empty(), RECOVERY_LIMIT)
-    models = feed_abort(env, jobs, stims[0], effect, stims[2])
-    for index, prb in enumerate(stims[1].prbs):
-        prb.erased = models["ch"].outcome(72).prbs[index].erased
-        prb.re_erased = models["re"].outcome(72).prbs[index].erased
+    models = await model_skip(env, jobs, stims, effect)
     if not all(prb.erased and prb.re_erased for prb in stims[1].prbs):
         raise CheckError("the model does not erase every PRB of B on both streams")
     if models["ch"].events != 1 or models["re"].events != 1:
