@@ -886,30 +886,35 @@ routed instance has 43,636 cells against 23,256 after synthesis. The worst hold 
 input ``ctx_tok`` into ``out_tok`` with 23.6 ps to spare. The worst setup slack at WC falls from 283.7 ps to
 244.7 ps, on a path from ``head_list`` into ``out_tok``.
 
-``make pnr-gate`` ran at commit ``981ae34`` on the four unit netlists that the first layouts wrote, in 12
-minutes, and every check passes. ``make pnr-gate-ingest`` on the netlist of ``6c4b74c`` passes too: both
-cases of ``ingest_normal`` and 16 cycles after reset with no unknown control output. The pattern of ``tdm_state_buf`` (``test_abort``) also selects
-``test_abort_during_write``, so that unit runs every case but ``test_header_copy``.
+The netlists that the layouts of ``out``, ``ctl`` and ``ingest`` at ``78aa59d`` wrote were run by
+``make pnr-gate-out``, ``make pnr-gate-ctl`` and ``make pnr-gate-ingest``, and that of ``state_buf`` by
+``make pnr-gate`` at ``981ae34``. Every check passes. The pattern of ``tdm_state_buf`` (``test_abort``) also
+selects ``test_abort_during_write``, so that unit runs every case but ``test_header_copy``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 52 30
+   :widths: 16 44 26 14
 
    * - Unit
      - Unit test on the netlist
      - Reset from unknown values
+     - Commit
    * - ``tdm_out``
-     - all 8 cases of ``test_out`` pass (78 s)
+     - all 9 cases of ``test_out`` pass (104 s)
      - every control output known
+     - ``78aa59d``
    * - ``tdm_ctl``
-     - all 11 cases of ``test_ctl`` pass (224 s)
+     - all 14 cases of ``test_ctl`` pass (211 s)
      - every control output known
+     - ``78aa59d``
    * - ``tdm_ingest``
-     - both cases of ``ingest_normal`` pass (328 s)
+     - both cases of ``ingest_normal`` pass (379 s)
      - every control output known
+     - ``78aa59d``
    * - ``tdm_state_buf``
      - the 5 cases run pass (78 s)
      - every control output known
+     - ``981ae34``
 
 The first run of the reset check found ``chan_perr`` of ``tdm_ingest`` unknown on all 16 cycles, because the
 channel buffer registered it only when a read returned and never cleared it in reset. Before the reset of
@@ -921,10 +926,11 @@ Layouts after the RTL changes
 
 The products of ``tdm_qr`` are now formed as carry-save words, the error rows and the metric sums of
 ``tdm_llr`` were split into lower and upper parts, the fan-out of ``tdm_out`` and ``tdm_ingest`` was
-reduced, and the operands that drive many multipliers in the search stages and the LLL lanes are copied
-once per lane. The instances that hold the changed RTL were laid out again, one at a time, by
+reduced, the operands that drive many multipliers in the search stages and the LLL lanes are copied
+once per lane, and the abort, framing and reset handling of ``tdm_ingest``, ``tdm_ctl`` and ``tdm_out``
+changed. The instances that hold the changed RTL were laid out again, one or two at a time, by
 ``make pnr-<unit> PNR_CORES=2`` on a shared machine, and read by ``make pnr-report``. Every one of them
-met every goal at its first attempt. The other 9 of the first 22 instances stay at ``981ae34``.
+met every goal at its first attempt. The other 8 of the first 22 instances stay at ``981ae34``.
 
 The five QR instances, two of them new, were laid out from the RTL of commit ``334c36e``, which the
 commits that added ``qr_column_tree`` and ``qr_load`` (``cdc48b3``, ``332849d``) hold unchanged:
@@ -1069,7 +1075,8 @@ count after synthesis was not recorded.
 At ``981ae34`` ``llr_error`` had 135.3 ps and ``llr_sum`` 84.1 ps of setup slack at WC, and ``llr_metric``
 had 516.0 ps at ``17ac945``.
 
-``out`` and ``ingest`` were laid out from the RTL of commit ``656eba0``:
+``out``, ``ctl`` and ``ingest`` were laid out from the RTL of commit ``78aa59d``, which holds the abort,
+framing and reset changes of the three units. Each met every goal at its first attempt:
 
 .. list-table::
    :header-rows: 1
@@ -1087,36 +1094,52 @@ had 516.0 ps at ``17ac945``.
      - Equivalence
      - Time (s)
    * - ``out``
-     - 10,263
-     - 1,361.0
-     - 50.0
-     - 534.7
-     - 41.1
-     - 888.2
-     - 15.8
+     - 10,067
+     - 1,346.4
+     - 49.4
+     - 518.1
+     - 27.8
+     - 859.3
+     - 13.6
      - 0
      - 0
      - proved
-     - 266
+     - 164
+   * - ``ctl``
+     - 32,769
+     - 4,391.6
+     - 44.1
+     - 278.8
+     - 51.0
+     - 683.0
+     - 18.1
+     - 0
+     - 0
+     - proved
+     - 457
    * - ``ingest``
-     - 34,898
-     - 8,958.5
-     - 31.7
-     - 87.5
-     - 73.9
-     - 571.8
-     - 21.6
+     - 37,111
+     - 9,211.7
+     - 32.5
+     - 58.4
+     - 71.8
+     - 549.2
+     - 26.4
      - 0
      - 0
      - proved
-     - 414
+     - 391
 
-The worst register path of ``out`` starts at the job counts (``tally``), with 570.4 ps to spare. The
-worst setup path of ``ingest`` at WC runs from the input ``ctl_abort`` to ``u_ch_in.out_data``, and its
-worst register path from ``u_ch_in.out_data`` back into the same buffer has 103.5 ps to spare.
-``make pnr-gate-out`` passes all 8 cases of ``test_out`` on the netlist of ``out`` (168 s), and
-``make pnr-gate-ingest`` both cases of ``ingest_normal`` on that of ``ingest`` (342 s). Both netlists show
-no unknown control output on the 16 cycles after reset.
+Synthesis gives 7,097 cells for ``out``, 28,557 for ``ctl`` and 29,605 for ``ingest``. At ``656eba0``
+``out`` had 534.7 ps and ``ingest`` 87.5 ps of setup slack at WC, and ``ctl`` had 27,164 cells and
+272.3 ps at ``981ae34``.
+
+The worst setup path of ``ingest`` at WC runs from the input ``job_data`` through the channel framing to
+the output ``event_info``, so it spends both port budgets of 333 ps. Eight hold buffers that the flow
+placed on the input take about 300 ps of it. The worst register path of ``ingest`` runs inside
+``u_ch_in`` with 82.8 ps to spare. In ``ctl`` the worst path runs from ``u_log.held_hit`` to
+``u_log.entry``. In ``out`` it runs from the input ``llr_data`` into ``u_input.out_data``, and the worst
+register path (``cur_seq`` to ``tally``) has 548.6 ps to spare.
 
 The four search and LLL lane instances and the two reduced LLL instances were laid out from the RTL of
 commit ``9537bb6``, and ``search_centre`` once more at ``ad999c1``, whose RTL is the same, with the same
