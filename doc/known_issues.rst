@@ -95,17 +95,17 @@ Missed targets and missing features
   ``lll_rot`` (40,592) are past 40,000 cells after layout.
 * Layout at several commits: the 22 first instances were laid out from the RTL of ``981ae34``
   with ``make pnr-<unit> PNR_CORES=1``, four at a time, and read by ``make pnr-report``. The
-  serial target ``make pnr`` itself was not run. Thirteen of them were laid out again after their
+  serial target ``make pnr`` itself was not run. Fourteen of them were laid out again after their
   RTL changed, with ``make pnr-<unit> PNR_CORES=2``: ``qr_column_row``, ``qr_noise`` and
   ``qr_scale`` from the RTL of ``334c36e``, ``llr_error`` and ``llr_sum`` from that of
-  ``6497fc9``, ``out`` and ``ingest`` from that of ``656eba0``, and ``search_expand``,
-  ``search_centre``, ``lll_sr_lane``, ``lll_rot_lane``, ``lll_sr`` and ``lll_rot`` from that of
-  ``9537bb6``. ``qr_column_tree`` and
-  ``qr_load`` were laid out from the RTL of ``334c36e``, ``llr_metric`` at ``7eeb6b7``, and
-  ``search_rotate``, ``llr_soft``, ``llr_bank``, ``search_select`` and ``search_gather`` each at the
-  commit that added or changed its instance. The other 9 instances stay at ``981ae34``.
-  ``make pnr-gate-out`` and ``make pnr-gate-ingest`` pass on the netlists of ``656eba0`` (8 cases
-  of ``test_out``, both cases of ``ingest_normal``, and the reset check of each).
+  ``6497fc9``, ``search_expand``, ``search_centre``, ``lll_sr_lane``, ``lll_rot_lane``, ``lll_sr``
+  and ``lll_rot`` from that of ``9537bb6``, and ``out``, ``ctl`` and ``ingest`` at ``78aa59d``.
+  ``qr_column_tree`` and ``qr_load`` were laid out from the RTL of ``334c36e``, ``llr_metric`` at
+  ``7eeb6b7``, and ``search_rotate``, ``llr_soft``, ``llr_bank``, ``search_select`` and
+  ``search_gather`` each at the commit that added or changed its instance. The other 8 instances
+  stay at ``981ae34``. ``make pnr-gate-out``, ``make pnr-gate-ctl`` and ``make pnr-gate-ingest``
+  pass on the netlists of ``78aa59d`` (9 cases of ``test_out``, 14 of ``test_ctl``, both cases of
+  ``ingest_normal``, and the reset check of each).
 * Layout of ``search_gather``: it meets hold only with a cap of 100 % on the buffers of hold
   repair (``PNR_HOLD_BUFFERS_search_gather``), which adds 14,856 hold buffers, because its 4,233
   inputs are timed with a minimum input delay of 33 ps against a clock latency of about 180 ps.
