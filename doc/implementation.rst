@@ -93,7 +93,7 @@ and no case analysis.
 Results
 -------
 
-The current figures are those of the run at commit ``ea7ae26`` in the section "Run at commit ea7ae26"
+The current figures are those of the run at commit ``314c86a`` in the section "Run at commit 314c86a"
 below. The earlier runs are kept because the failing paths are analysed on them.
 
 The figures below were measured by ``make synth`` on ``tdm_top`` at commit ``a386e0f``, after every
@@ -794,12 +794,12 @@ the symbol to ``rx``), ``tdm_search_centre`` with 2 lanes -72.6 ps and -105.5 ps
 Run at commit ea7ae26
 ~~~~~~~~~~~~~~~~~~~~~
 
-The current figures were measured by ``make synth SYNTH_THREADS=6`` at commit ``ea7ae26``, which holds
+The figures below were measured by ``make synth SYNTH_THREADS=6`` at commit ``ea7ae26``, which holds
 every RTL change of the sections above (the carry-save products of tdm_qr, the split error rows and sums of
 tdm_llr, the counts of tdm_out, the job mask of tdm_ingest, the operand copies of the search stages and the
-LLL lanes, and the flush and redo-write changes of tdm_lll). The commits after it change no RTL. The run
-took 17 minutes (1,029 s of synthesis after the lint) on a shared machine, and the results report gives
-2,559 s of processor time and a peak of 9,600 MB.
+LLL lanes, and the flush and redo-write changes of tdm_lll). The run took 17 minutes (1,029 s of
+synthesis after the lint) on a shared machine, and the results report gives 2,559 s of processor time
+and a peak of 9,600 MB.
 
 .. list-table::
    :header-rows: 1
@@ -931,6 +931,144 @@ search stages (``symbol`` to ``rx_low``, 172 endpoints, -216.8 ps), the rotation
 the search stages (``layers`` to ``lhs_low``, -195.4 ps), the ``W`` products of the LLL size reduction
 (``mu_w_re`` to ``mp_rr_high`` and ``mp_ri_high``, -183.7 ps and -177.2 ps) and the root of tdm_qr
 (``square`` to ``weighted_part``, -178.3 ps).
+
+Run at commit 314c86a
+~~~~~~~~~~~~~~~~~~~~~
+
+The current figures were measured by ``make synth SYNTH_THREADS=6`` at commit ``314c86a``, which holds
+the abort, framing and reset changes of tdm_ingest, tdm_ctl and tdm_out, the changes of the front end,
+stages and pipeline of tdm_search and the kept PRB flags of tdm_llr. The run took 34 minutes (2,043 s) on
+a shared machine at a load of about 12, and the results report gives 2,386 s of processor time and a
+peak of 10,104 MB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 16 20 16
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Worst setup slack (ps)
+     - Levels on the worst path
+   * - ``tdm_ctl``
+     - 26,834
+     - 3,770.8
+     - -109.8
+     - 29
+   * - ``tdm_ingest``
+     - 30,464
+     - 8,512.1
+     - -16.3
+     - 22
+   * - ``tdm_qr``
+     - 283,453
+     - 39,456.0
+     - -175.0
+     - 29
+   * - ``tdm_lll``
+     - 337,526
+     - 46,257.4
+     - -215.3
+     - 29
+   * - ``tdm_state_buf``
+     - 3,156
+     - 3,818.4
+     - 259.6
+     - 23
+   * - ``tdm_search``
+     - 1,910,678
+     - 376,702.1
+     - -221.2
+     - 29
+   * - ``tdm_llr``
+     - 498,116
+     - 72,298.7
+     - -101.3
+     - 27
+   * - ``tdm_out``
+     - 7,701
+     - 1,148.1
+     - 256.0
+     - 25
+   * - ``tdm_top``
+     - 3,097,999
+     - 551,971.2
+     - -221.2
+     - 29
+
+The worst setup slack is -221.2 ps, as at ``ea7ae26``, but it now lies on a path that crosses units. It
+starts at the read pointer of the RE buffer output of tdm_ingest (``u_rebuf.u_out.read_ptr``), where one
+inverter drives 119 loads, and runs through 25 levels of the front end of tdm_search into its meta ring (``u_fe.meta_ring``, 128 endpoints). From the same read pointer a path runs through
+the front end into the error log of tdm_ctl (``u_log.held_info``, 16 endpoints, -109.8 ps), so tdm_ctl
+now misses the clock, where it met it with 3.2 ps at ``ea7ae26``. tdm_ingest misses by 16.3 ps inside its
+RE buffer (``q_head`` to ``count``), where it met the clock with 87.1 ps. Six of the eight units miss.
+The layout estimate of synthesis meets the clock with 6.8 ps, where it missed by 7.7 ps at ``ea7ae26``.
+Its latest path lies in the adder tree of a search centre (``tree[0]`` to ``tree[1]``).
+
+The whole design has 656,436 registers and a total negative slack of -1,089,164 ps. The synthesis lint
+found no latch, no combinational loop and no undriven or multiply driven net, and the netlist holds no
+latch cell. The log reports 78,167 register bits replaced by constants, as at ``ea7ae26``.
+
+The table below gives the worst static path of each unit and its slack if each cell that drives 12 or more
+loads took 60 ps, as in the section "Failing paths".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 30 10 16
+
+   * - Unit
+     - From
+     - To
+     - Slack (ps)
+     - Buffered (ps)
+   * - ``tdm_ctl``
+     - ``u_ingest.u_rebuf.u_out.read_ptr``
+     - ``u_log.held_info``
+     - -109.8
+     - 105.8
+   * - ``tdm_ingest``
+     - ``u_rebuf.q_head``
+     - ``u_rebuf.count``
+     - -16.3
+     - 360.8
+   * - ``tdm_qr``
+     - ``u_root`` ``y``
+     - ``u_root`` ``scaled_part``
+     - -175.0
+     - 59.2
+   * - ``tdm_lll``
+     - ``u_core.u_rot`` lane ``ga_im``
+     - ``u_core.u_rot`` lane ``rp_high``
+     - -215.3
+     - 23.2
+   * - ``tdm_state_buf``
+     - ``u_search.u_fe.u_loader.consumer``
+     - ``copy_word``
+     - 259.6
+     - 313.8
+   * - ``tdm_search``
+     - ``u_ingest.u_rebuf.u_out.read_ptr``
+     - ``u_fe.meta_ring``
+     - -221.2
+     - 70.0
+   * - ``tdm_llr``
+     - ``u_metric`` lane 0 ``u_sum.e_14``
+     - ``u_sum.cross_15``
+     - -101.3
+     - 143.1
+   * - ``tdm_out``
+     - ``tally``
+     - ``out_record``
+     - 256.0
+     - 256.0
+
+The worst path of every unit meets the clock with its nets buffered, where those of tdm_lll and
+tdm_search missed at ``ea7ae26``. The 2,000 worst endpoints all fail, down to -108.0 ps: 1,821 in
+tdm_search, 151 in tdm_lll, 16 in tdm_ctl and 12 in tdm_qr. The worst failing groups are the read pointer
+of tdm_ingest into the meta ring of the search front end (-221.2 ps), the rotation lanes of tdm_lll
+(``ga_im``, ``gc`` and ``ga_re`` to ``rp_high`` and ``rp_low``, -215.3 ps to -186.8 ps), the centre of a
+search stage (``b`` to ``centre_low``, -212.3 ps, and ``sym_q`` to ``part_high``, 120 endpoints,
+-198.7 ps) and the ``W`` products of the LLL size reduction (``col_w_re`` to ``mp_rr_high``, -192.7 ps).
 
 Reading the figures
 ~~~~~~~~~~~~~~~~~~~
