@@ -41,18 +41,17 @@ Missed targets and missing features
 -----------------------------------
 
 * Clock: static timing before layout misses 600 MHz at the ASAP7 slow corner in every
-  ``make synth`` run of the whole design. At commit ``ea7ae26``, whose RTL is that of the current
-  head, the worst setup slack is -221.2 ps (-326.4 ps at ``81f3333``), in the
-  interference products of the search centre (``sym_q`` to ``part_high``). Four of the eight
-  units miss: tdm_search -221.2 ps, tdm_lll -205.7 ps, tdm_qr -178.3 ps and tdm_llr -86.4 ps.
-  tdm_ingest and tdm_out now meet the clock. With every cell of 12 or more loads taken as 60 ps,
-  the worst paths of tdm_search (-117.5 ps) and tdm_lll (-7.6 ps) still miss, so they do not
-  fail by fan-out alone. The layout estimate of synthesis also misses, by 7.7 ps (it met with
-  1.3 ps at ``81f3333``), on the final add of the carry-save words of a QR row, which synthesis
-  built as a chain of full adders, and by 7.4 ps, 7.3 ps and 6.8 ps on paths of an LLL
-  size-reduction lane, a search centre adder tree and a search child count. The laid-out
-  instances that hold the QR row and the LLL lane meet the clock. The implementation document
-  gives the per-unit figures and the failing groups.
+  ``make synth`` run of the whole design. At commit ``314c86a``, whose RTL is that of the current
+  head, the worst setup slack is -221.2 ps (also -221.2 ps at ``ea7ae26``, on another path), on a
+  path from the RE buffer read pointer of tdm_ingest (``u_rebuf.u_out.read_ptr``) through the
+  front end of tdm_search into its meta ring. Six of the eight units miss: tdm_search -221.2 ps,
+  tdm_lll -215.3 ps, tdm_qr -175.0 ps, tdm_ctl -109.8 ps, tdm_llr -101.3 ps and tdm_ingest
+  -16.3 ps. tdm_ctl misses on a path from the same read pointer through the search front end
+  into its error log, and tdm_ingest inside its RE buffer. Only tdm_state_buf and tdm_out meet
+  the clock. With every cell of 12 or more loads taken as 60 ps, the worst path of every unit
+  meets the clock, that of tdm_lll with the least to spare (23.2 ps). The layout estimate of
+  synthesis meets the clock with 6.8 ps, where it missed by 7.7 ps at ``ea7ae26``. The
+  implementation document gives the per-unit figures and the failing groups.
 * Clock, units synthesized alone: the later changes of tdm_qr, tdm_llr, tdm_out, tdm_ingest,
   tdm_lll and tdm_search were measured by synthesis of each unit through its testbench top
   (``make synth SYNTH_RUNS=qr``, ``SYNTH_RUNS=llr``, ``SYNTH_RUNS='out ingest'``,

@@ -59,7 +59,7 @@ known-issues list gives every miss with its reason.
 | line and branch coverage of the RTL | 98.3 % and 98.3 %, every cover point hit, every test but the listed one passing under Verilator (42 minutes, 2 large compiles at a time) | 90 % | `make coverage` | `47160f0` |
 | mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved equivalent, none waived) | 30, at most 2 waived | `make mutants` | `35a79b1` |
 | formal proofs | 15 of 15 pass: 11 unbounded proofs, 2 bounded proofs and 2 cover runs. The two order proofs of the search stage run by induction since `597b81c` | every proof passes | `make formal` | `35a79b1` |
-| clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -221.2 ps by static timing (tdm_search, tdm_lll, tdm_qr and tdm_llr miss), and by 7.7 ps by the layout estimate of synthesis | 1.667 ns | `make synth` | `ea7ae26` |
+| clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -221.2 ps by static timing (tdm_search, tdm_lll, tdm_qr, tdm_ctl, tdm_llr and tdm_ingest miss), met with 6.8 ps by the layout estimate of synthesis | 1.667 ns | `make synth` | `314c86a` |
 | layout of the 30 unit, sub-unit, lane, row and part instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 22.2 ps and worst hold slack 11.8 ps (both `qr_column_tree`), every routed netlist proved equal to its RTL. 8 instances at `981ae34` (layout script of `9de89fd`). `qr_column_row`, `qr_column_tree`, `qr_load`, `qr_noise` and `qr_scale` from the RTL of `334c36e`, `llr_error` and `llr_sum` from that of `6497fc9`, `llr_metric` at `7eeb6b7`, `out`, `ctl` and `ingest` at `78aa59d`, `search_expand`, `search_centre`, `lll_sr_lane`, `lll_rot_lane`, `lll_sr` and `lll_rot` from that of `9537bb6`, `search_rotate` at `3eaca7a`, `llr_soft` at `79e3546`, `llr_bank` at `c6c9b87`, `search_select` at `16589d1` and `search_gather` at `46993a5` | no negative slack, 0, 0, proved | `make pnr-<unit>` for each instance, then `make pnr-report` | as listed |
 | synthesized unit netlists of `tdm_out`, `tdm_ctl`, `tdm_ingest`, `tdm_state_buf`: unit test, and reset from unknown values | pass: 9, 14, 2 and 5 cases, every control output known after reset | pass | `make pnr-gate-out`, `make pnr-gate-ctl`, `make pnr-gate-ingest`, and `make pnr-gate` for `tdm_state_buf` | `78aa59d`, and `981ae34` for `tdm_state_buf` |
 | synthesized unit netlists of `tdm_qr`, `tdm_lll`, `tdm_llr` and the search pipeline: a subset of each unit test | pass. The `tdm_llr` netlist of the RTL of `8c643d9`, before the split of its error rows, passes 8 of its 14 cases, and the other 6 were not run (`make gate-synth-llr`, `make gate-llr`) | pass | `make gate-units` | `e5ede73` (RTL of `0ef57ba`) |
@@ -89,8 +89,8 @@ commit it was laid out from and the logic that follows each unregistered output.
 Release 1.0 is not marked. Every feature is built and tested at the top level, no data
 corruption or hang is known, and the whole-design netlist passes a top-level test and three error
 cases against the model. The release is held back by the clock, because static timing of the whole
-design before layout still fails paths in tdm_search, tdm_lll, tdm_qr and tdm_llr at `ea7ae26`
-(the laid-out instances meet it). It is also held back by the recovery from parity hits on two
+design before layout still fails paths in tdm_search, tdm_lll, tdm_qr, tdm_ctl, tdm_llr and
+tdm_ingest at `314c86a` (the laid-out instances meet it). It is also held back by the recovery from parity hits on two
 consecutive state entries, which adds 2,369 cycles against 2,000 when both PRBs need long
 recomputes (1,853 in `top_parity_two_entries`). Misses and open items are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
