@@ -1735,4 +1735,53 @@ equal those of the RTL build and of the netlist of ``8c643d9``.
 The same paths as at ``8c643d9`` stay unexercised at gate level: a recompute, a repaired state header, a
 flush of tdm_lll and the loader rule for a repaired PRB of an erased channel entry.
 
+Netlist runs at commit 314c86a
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The netlist of the run at ``314c86a`` (section "Run at commit 314c86a") was taken by every case of the
+plain testbench and the reset check in the same way, at commits ``2ad9868`` and ``6328e36``, which change
+only documents against ``314c86a``. Every case passes, and the cycle counts equal those of the netlist of
+``ea7ae26``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 12 22 12
+
+   * - Run
+     - Result
+     - Cycles
+     - Build, wall time, speed
+     - Peak memory
+   * - ``make gate-top-sv``
+     - passes, 1,296 of 1,296 beats
+     - 4,562
+     - 27 s, 109 s, 55.6 cycles a second
+     - 6,120 MB
+   * - ``make gate-top-sv GATE_TOP_CASE=layers``
+     - passes, 864 of 864 beats
+     - 6,706
+     - 25 s, 188 s, 41.1 cycles a second
+     - 6,103 MB
+   * - ``make gate-top-sv GATE_TOP_CASE=skip``
+     - passes, 1,728 of 1,728 beats
+     - 6,942
+     - 25 s, 208 s, 37.9 cycles a second
+     - 6,076 MB
+   * - ``make gate-top-sv GATE_TOP_CASE=abort``
+     - passes, 432 of 432 beats
+     - 3,879
+     - 24 s, 139 s, 33.7 cycles a second
+     - 6,076 MB
+   * - ``make gate-top-sv GATE_TOP_CASE=framing``
+     - passes, 720 of 720 beats
+     - 5,074
+     - 24 s, 159 s, 37.6 cycles a second
+     - 6,279 MB
+   * - ``make gate-top-reset``
+     - passes. No control output is unknown on any of the 64 cycles, ``ID`` reads ``0x54444D01`` and
+       ``STATUS`` reads ``0x00000001``
+     - 64 after 8 of reset, then two reads
+     - 28 s in all
+     - not recorded
+
 .. include:: layout.rst
