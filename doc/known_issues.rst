@@ -110,7 +110,7 @@ Missed targets and missing features
   inputs are timed with a minimum input delay of 33 ps against a clock latency of about 180 ps.
   Inside ``tdm_search_stage`` these inputs come from registers on the same clock tree. A lower
   cap (about 60 %) would probably also close, and was not run.
-* Gate level: the whole-design netlist of ``ea7ae26`` passes the five cases of the plain
+* Gate level: the whole-design netlist of ``314c86a`` passes the five cases of the plain
   testbench of ``make gate-top-sv`` (``short``, ``layers``, ``skip``, ``abort`` and ``framing``),
   and every LLR, record, event count and log entry that the cases check matches the model. It
   also passes ``make gate-top-reset``. The error cases reach a queued job skipped on both streams,
@@ -174,8 +174,8 @@ Weaknesses found by review or probes
   (``search_fe.test_ended_job``). No test reaches the request at once for a repaired header of
   an ended job or the pop that follows it, and ``make coverage`` at ``47160f0`` lists those
   lines of the search loader as not covered.
-* The synthesis log of ``make synth`` at ``ea7ae26`` reports 78,167 register bits replaced by
-  constants (88,568 at ``81f3333``), each a register that no reset sets and that synthesis took
+* The synthesis log of ``make synth`` at ``314c86a`` reports 78,167 register bits replaced by
+  constants, as at ``ea7ae26`` (88,568 at ``81f3333``), each a register that no reset sets and that synthesis took
   to power up with its constant value. The registers were not listed or checked one by one. The
   five netlist cases and the reset check of that netlist pass.
 * The ingest bench returns channel entries at once or only after each PRB's REs have left,
