@@ -1679,8 +1679,7 @@ cells give an unknown value at power-up where the RTL has a value. ``make gate-l
 ``GATE_FILTER_llr`` passed 8 of the 14 cases at 7.6 to 8.0 GB: ``test_full_scale_metrics``,
 ``test_gain_extremes``, ``test_erasures_and_markers``, ``test_erased_before_bank``, ``test_abort``,
 ``test_zero_clip``, ``test_clipped_components`` and ``test_clip_register_and_gain``. The other six were not
-run. This netlist holds the LLR RTL before the split of the error rows (``6e68804`` to ``6497fc9``). The
-netlists of tdm_qr, tdm_lll and the search pipeline are still those of ``0ef57ba``.
+run. This netlist holds the LLR RTL before the split of the error rows (``6e68804`` to ``6497fc9``).
 
 Netlist runs at commit ea7ae26
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1783,5 +1782,12 @@ only documents against ``314c86a``. Every case passes, and the cycle counts equa
      - 64 after 8 of reset, then two reads
      - 28 s in all
      - not recorded
+
+The search pipeline was synthesized again from the RTL of ``314c86a``, which changed its stages and
+pipeline, by ``make gate-synth-search_pipe GATE_THREADS=4`` at ``6328e36`` (207,391 cells and 56,635
+registers at 4 levels and ``M_MAX`` of 2). ``make gate-search_pipe`` passes its three cases on that
+netlist (``test_layers_and_modulations``, ``test_ties_and_halves`` and ``test_saturation``), with the
+1,070 cycles of the netlist of ``0ef57ba``, in 883 s. The netlists of tdm_qr and tdm_lll are still those
+of ``0ef57ba``.
 
 .. include:: layout.rst
