@@ -124,8 +124,10 @@ Missed targets and missing features
   lanes, the QR column update and the lane modules, and each ran a subset of its cases. The
   netlist of tdm_llr was synthesized again from the RTL of ``8c643d9`` (``make gate-synth-llr``),
   before the split of its error rows, and passes 8 of its 14 cases in ``make gate-llr``. The
-  other 6 were not run. The netlists of tdm_qr, tdm_lll and the search pipeline are still those
-  of ``0ef57ba``.
+  other 6 were not run. The netlist of the search pipeline was synthesized again from the RTL of
+  ``314c86a`` (``make gate-synth-search_pipe``) and passes the 3 cases of its subset in
+  ``make gate-search_pipe``.
+  The netlists of tdm_qr and tdm_lll are still those of ``0ef57ba``.
 * Accuracy: ``make accuracy`` at 48,000 vectors per point (commit ``b4b1241``) misses no point,
   but neither detector erred at any of the six points, so the ratio is not resolved anywhere.
   The model document gives the bounds.
