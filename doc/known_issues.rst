@@ -41,18 +41,17 @@ Missed targets and missing features
 -----------------------------------
 
 * Clock: static timing before layout misses 600 MHz at the ASAP7 slow corner in every
-  ``make synth`` run of the whole design. At commit ``ea7ae26``, whose RTL is that of the current
-  head, the worst setup slack is -221.2 ps (-326.4 ps at ``81f3333``), in the
-  interference products of the search centre (``sym_q`` to ``part_high``). Four of the eight
-  units miss: tdm_search -221.2 ps, tdm_lll -205.7 ps, tdm_qr -178.3 ps and tdm_llr -86.4 ps.
-  tdm_ingest and tdm_out now meet the clock. With every cell of 12 or more loads taken as 60 ps,
-  the worst paths of tdm_search (-117.5 ps) and tdm_lll (-7.6 ps) still miss, so they do not
-  fail by fan-out alone. The layout estimate of synthesis also misses, by 7.7 ps (it met with
-  1.3 ps at ``81f3333``), on the final add of the carry-save words of a QR row, which synthesis
-  built as a chain of full adders, and by 7.4 ps, 7.3 ps and 6.8 ps on paths of an LLL
-  size-reduction lane, a search centre adder tree and a search child count. The laid-out
-  instances that hold the QR row and the LLL lane meet the clock. The implementation document
-  gives the per-unit figures and the failing groups.
+  ``make synth`` run of the whole design. At commit ``314c86a``, whose RTL is that of the current
+  head, the worst setup slack is -221.2 ps (also -221.2 ps at ``ea7ae26``, on another path), on a
+  path from the RE buffer read pointer of tdm_ingest (``u_rebuf.u_out.read_ptr``) through the
+  front end of tdm_search into its meta ring. Six of the eight units miss: tdm_search -221.2 ps,
+  tdm_lll -215.3 ps, tdm_qr -175.0 ps, tdm_ctl -109.8 ps, tdm_llr -101.3 ps and tdm_ingest
+  -16.3 ps. tdm_ctl misses on a path from the same read pointer through the search front end
+  into its error log, and tdm_ingest inside its RE buffer. Only tdm_state_buf and tdm_out meet
+  the clock. With every cell of 12 or more loads taken as 60 ps, the worst path of every unit
+  meets the clock, that of tdm_lll with the least to spare (23.2 ps). The layout estimate of
+  synthesis meets the clock with 6.8 ps, where it missed by 7.7 ps at ``ea7ae26``. The
+  implementation document gives the per-unit figures and the failing groups.
 * Clock, units synthesized alone: the later changes of tdm_qr, tdm_llr, tdm_out, tdm_ingest,
   tdm_lll and tdm_search were measured by synthesis of each unit through its testbench top
   (``make synth SYNTH_RUNS=qr``, ``SYNTH_RUNS=llr``, ``SYNTH_RUNS='out ingest'``,
@@ -95,23 +94,23 @@ Missed targets and missing features
   ``lll_rot`` (40,592) are past 40,000 cells after layout.
 * Layout at several commits: the 22 first instances were laid out from the RTL of ``981ae34``
   with ``make pnr-<unit> PNR_CORES=1``, four at a time, and read by ``make pnr-report``. The
-  serial target ``make pnr`` itself was not run. Thirteen of them were laid out again after their
+  serial target ``make pnr`` itself was not run. Fourteen of them were laid out again after their
   RTL changed, with ``make pnr-<unit> PNR_CORES=2``: ``qr_column_row``, ``qr_noise`` and
   ``qr_scale`` from the RTL of ``334c36e``, ``llr_error`` and ``llr_sum`` from that of
-  ``6497fc9``, ``out`` and ``ingest`` from that of ``656eba0``, and ``search_expand``,
-  ``search_centre``, ``lll_sr_lane``, ``lll_rot_lane``, ``lll_sr`` and ``lll_rot`` from that of
-  ``9537bb6``. ``qr_column_tree`` and
-  ``qr_load`` were laid out from the RTL of ``334c36e``, ``llr_metric`` at ``7eeb6b7``, and
-  ``search_rotate``, ``llr_soft``, ``llr_bank``, ``search_select`` and ``search_gather`` each at the
-  commit that added or changed its instance. The other 9 instances stay at ``981ae34``.
-  ``make pnr-gate-out`` and ``make pnr-gate-ingest`` pass on the netlists of ``656eba0`` (8 cases
-  of ``test_out``, both cases of ``ingest_normal``, and the reset check of each).
+  ``6497fc9``, ``search_expand``, ``search_centre``, ``lll_sr_lane``, ``lll_rot_lane``, ``lll_sr``
+  and ``lll_rot`` from that of ``9537bb6``, and ``out``, ``ctl`` and ``ingest`` at ``78aa59d``.
+  ``qr_column_tree`` and ``qr_load`` were laid out from the RTL of ``334c36e``, ``llr_metric`` at
+  ``7eeb6b7``, and ``search_rotate``, ``llr_soft``, ``llr_bank``, ``search_select`` and
+  ``search_gather`` each at the commit that added or changed its instance. The other 8 instances
+  stay at ``981ae34``. ``make pnr-gate-out``, ``make pnr-gate-ctl`` and ``make pnr-gate-ingest``
+  pass on the netlists of ``78aa59d`` (9 cases of ``test_out``, 14 of ``test_ctl``, both cases of
+  ``ingest_normal``, and the reset check of each).
 * Layout of ``search_gather``: it meets hold only with a cap of 100 % on the buffers of hold
   repair (``PNR_HOLD_BUFFERS_search_gather``), which adds 14,856 hold buffers, because its 4,233
   inputs are timed with a minimum input delay of 33 ps against a clock latency of about 180 ps.
   Inside ``tdm_search_stage`` these inputs come from registers on the same clock tree. A lower
   cap (about 60 %) would probably also close, and was not run.
-* Gate level: the whole-design netlist of ``ea7ae26`` passes the five cases of the plain
+* Gate level: the whole-design netlist of ``314c86a`` passes the five cases of the plain
   testbench of ``make gate-top-sv`` (``short``, ``layers``, ``skip``, ``abort`` and ``framing``),
   and every LLR, record, event count and log entry that the cases check matches the model. It
   also passes ``make gate-top-reset``. The error cases reach a queued job skipped on both streams,
@@ -125,8 +124,10 @@ Missed targets and missing features
   lanes, the QR column update and the lane modules, and each ran a subset of its cases. The
   netlist of tdm_llr was synthesized again from the RTL of ``8c643d9`` (``make gate-synth-llr``),
   before the split of its error rows, and passes 8 of its 14 cases in ``make gate-llr``. The
-  other 6 were not run. The netlists of tdm_qr, tdm_lll and the search pipeline are still those
-  of ``0ef57ba``.
+  other 6 were not run. The netlist of the search pipeline was synthesized again from the RTL of
+  ``314c86a`` (``make gate-synth-search_pipe``) and passes the 3 cases of its subset in
+  ``make gate-search_pipe``.
+  The netlists of tdm_qr and tdm_lll are still those of ``0ef57ba``.
 * Accuracy: ``make accuracy`` at 48,000 vectors per point (commit ``b4b1241``) misses no point,
   but neither detector erred at any of the six points, so the ratio is not resolved anywhere.
   The model document gives the bounds.
@@ -175,8 +176,8 @@ Weaknesses found by review or probes
   (``search_fe.test_ended_job``). No test reaches the request at once for a repaired header of
   an ended job or the pop that follows it, and ``make coverage`` at ``47160f0`` lists those
   lines of the search loader as not covered.
-* The synthesis log of ``make synth`` at ``ea7ae26`` reports 78,167 register bits replaced by
-  constants (88,568 at ``81f3333``), each a register that no reset sets and that synthesis took
+* The synthesis log of ``make synth`` at ``314c86a`` reports 78,167 register bits replaced by
+  constants, as at ``ea7ae26`` (88,568 at ``81f3333``), each a register that no reset sets and that synthesis took
   to power up with its constant value. The registers were not listed or checked one by one. The
   five netlist cases and the reset check of that netlist pass.
 * The ingest bench returns channel entries at once or only after each PRB's REs have left,
