@@ -48,7 +48,10 @@ Missed targets and missing features
   tdm_lll -215.3 ps, tdm_qr -175.0 ps, tdm_ctl -109.8 ps, tdm_llr -101.3 ps and tdm_ingest
   -16.3 ps. tdm_ctl misses on a path from the same read pointer through the search front end
   into its error log, and tdm_ingest inside its RE buffer. Only tdm_state_buf and tdm_out meet
-  the clock. With every cell of 12 or more loads taken as 60 ps, the worst path of every unit
+  the clock. The paths into tdm_ctl and the meta ring are new at ``314c86a``: the watchdog event
+  of tdm_search now depends on the front-end events of the same cycle, and the kept PRB flags of
+  the front end add a compare of each RE's name. Registering the event outputs of tdm_search and
+  taking the compare from a registered copy of the RE's name would take both off the path. With every cell of 12 or more loads taken as 60 ps, the worst path of every unit
   meets the clock, that of tdm_lll with the least to spare (23.2 ps). The layout estimate of
   synthesis meets the clock with 6.8 ps, where it missed by 7.7 ps at ``ea7ae26``. The
   implementation document gives the per-unit figures and the failing groups.
