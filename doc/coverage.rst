@@ -262,6 +262,12 @@ imply. Both changes leave the output of the main simulator unchanged.
 5,501 branches (98.3%), with every cover point hit. It ran with 2 large compiles at a time and took 42
 minutes on a machine of 8 cores with no other load, 21 minutes of which went to the compile of the top model.
 
+``make coverage`` in a run of the continuous-integration script from a clean clone at commit ``314c86a``,
+over 120 registered simulator tests of which 119 added their data (the listed failing test adds none),
+gave 4,715 of 4,793 lines (98.4%) and 5,574 of 5,665 branches (98.4%), with every cover point hit. Other
+runs shared the machine, so the runner allowed 1 large compile at a time, and the simulation took 56
+minutes.
+
 ``make coverage`` in the continuous-integration run at commit ``b8a0f00``, over 100 registered
 simulator tests of which 99 added their data (the listed failing test adds none), gave 4,579 of
 4,644 lines (98.6%) and 5,392 of 5,469 branches (98.6%), with every cover point hit. Its

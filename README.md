@@ -57,7 +57,7 @@ known-issues list gives every miss with its reason.
 | recovery after a repaired state header, recomputed | idle 1,866 cycles after the parity event, 521 to 609 cycles added | 2,000 | `make test` (`top_header_mixed`, `top_header_copy_job`, `top_header_traffic_behind`) | `b8a0f00` |
 | recovery after the channel stream skips a queued job of 8 to 24 PRBs | fewer cycles than the same jobs sent whole (2,484 to 6,978 fewer), and 713 cycles from an abort during the skip to idle | 2,000 | `make test` (`top_framing_ch_skipped_job*`, `top_framing_skipped_job_both`) | `b8a0f00` |
 | recovery after parity hits on two consecutive state entries, counted together | 1,853 cycles added, and 2,369 with two long recomputes, missed | 2,000 | `make test` (`top_parity_two_entries`, `top_parity_two_entries_heavy`) | `f96ac01` |
-| line and branch coverage of the RTL | 98.3 % and 98.3 %, every cover point hit, every test but the listed one passing under Verilator (42 minutes, 2 large compiles at a time) | 90 % | `make coverage` | `47160f0` |
+| line and branch coverage of the RTL | 98.4 % and 98.4 %, every cover point hit, every test but the listed one passing under Verilator (56 minutes of simulation with 1 large compile at a time, beside other runs) | 90 % | `make coverage` | `314c86a` |
 | mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved equivalent, none waived) | 30, at most 2 waived | `make mutants` | `314c86a` |
 | formal proofs | 15 of 15 pass: 11 unbounded proofs, 2 bounded proofs and 2 cover runs. The two order proofs of the search stage run by induction since `597b81c` | every proof passes | `make formal` | `314c86a` |
 | clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -221.2 ps by static timing (tdm_search, tdm_lll, tdm_qr, tdm_ctl, tdm_llr and tdm_ingest miss), met with 6.8 ps by the layout estimate of synthesis | 1.667 ns | `make synth` | `314c86a` |
