@@ -446,6 +446,22 @@ async def test_erased_before_bank(dut):
     dut._log.info("late PRB held until its bank was set, later PRBs matched")
 
 
+async def send_item(dut, item):
+    """Offer one list token with its y0 word until the unit takes both."""
+    dut.list_valid.value = 1
+    dut.list_data.value = item.token
+    dut.y0_valid.value = 1
+    dut.y0_data.value = item.y0
+    while True:
+        await ReadOnly()
+        taken = int(dut.list_ready.value)
+        await RisingEdge(dut.clk)
+        if taken:
+            break
+    dut.list_valid.value = 0
+    dut.y0_valid.value = 0
+
+
 @cocotb.test(timeout_time=50, timeout_unit="us")
 async def test_abort(dut):
     """An abort with REs inside and a bank loaded for a PRB without REs, then a clean run."""
@@ -483,19 +499,8 @@ async def test_abort(dut):
             await RisingEdge(dut.clk)
             dut.abort.value = 0
             dut._log.info("abort after %d REs sent, %d out", index, len(outputs))
-        dut.list_valid.value = 1
-        dut.list_data.value = item.token
-        dut.y0_valid.value = 1
-        dut.y0_data.value = item.y0
-        while True:
-            await ReadOnly()
-            taken = int(dut.list_ready.value)
-            await RisingEdge(dut.clk)
-            if taken:
-                break
+        await send_item(dut, item)
         taken_after.append(aborted)
-        dut.list_valid.value = 0
-        dut.y0_valid.value = 0
     await collector
 
     # REs of the ended job leave in order, and those taken after the abort leave erased
@@ -537,20 +542,6 @@ async def test_abort_prb_flags(dut):
          dict(clear, capped=1)),
     ]
 
-    async def send(item):
-        dut.list_valid.value = 1
-        dut.list_data.value = item.token
-        dut.y0_valid.value = 1
-        dut.y0_data.value = item.y0
-        while True:
-            await ReadOnly()
-            taken = int(dut.list_ready.value)
-            await RisingEdge(dut.clk)
-            if taken:
-                break
-        dut.list_valid.value = 0
-        dut.y0_valid.value = 0
-
     for run, (name, bank, expected_flags) in enumerate(cases):
         job = random_job(rng, layers=4, seq=3 + run)
         prb = build_prb(rng, job, 2 * run, 10, 127, header_flags=bank["header"])
@@ -582,7 +573,7 @@ async def test_abort_prb_flags(dut):
         await bench.loader([prb])
         collector = cocotb.start_soon(collect())
         for item in prb.items[:abort_at]:
-            await send(item)
+            await send_item(dut, item)
 
         # Abort, then send the rest of the PRB and the next PRB as an ended job
         dut.abort.value = 1
@@ -590,9 +581,9 @@ async def test_abort_prb_flags(dut):
         await RisingEdge(dut.clk)
         dut.abort.value = 0
         for item in prb.items[abort_at:]:
-            await send(item)
+            await send_item(dut, item)
         for token in later:
-            await send(Item(token, tw.y0_word(np.zeros((8, 2))), None))
+            await send_item(dut, Item(token, tw.y0_word(np.zeros((8, 2))), None))
         await collector
 
         # Check order, the erased bit and the PRB flags of every RE
