@@ -37,6 +37,10 @@ module tdm_search
   logic watchdog_held;
   logic [TAG_W+PRB_W-1:0] watchdog_held_info;
   logic fe_reports;
+  tdm_event_t report_hit;
+  logic [TAG_W+PRB_W-1:0] report_info;
+  tdm_event_t report_hit_q;
+  logic [TAG_W+PRB_W-1:0] report_info_q;
   tdm_event_t fe_event;
   logic [TAG_W+PRB_W-1:0] fe_info;
   logic fe_busy;
@@ -140,14 +144,28 @@ module tdm_search
     watchdog_held_info <= watchdog_info;
   end
 
-  // Control sideband
+  // Decide the reports of a cycle
   always_comb begin
-    ctl.event_hit = fe_event;
-    ctl.event_hit[EV_WATCHDOG] = watchdog_report && !fe_reports;
-    ctl.event_info = fe_reports ? fe_info : watchdog_info;
+    report_hit = fe_event;
+    report_hit[EV_WATCHDOG] = watchdog_report && !fe_reports;
+    report_info = fe_reports ? fe_info : watchdog_info;
   end
 
-  assign ctl.busy = fe_busy || (inflight != '0);
+  // Register the reports, so that no path runs from the RE stream through the front end into the
+  // control unit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_hit_q <= '0;
+      report_info_q <= '0;
+    end else begin
+      report_hit_q <= report_hit;
+      report_info_q <= report_info;
+    end
+  end
+
+  assign ctl.event_hit = report_hit_q;
+  assign ctl.event_info = report_info_q;
+  assign ctl.busy = fe_busy || (inflight != '0) || watchdog_held || (report_hit_q != '0);
   assign ctl.prb_done = left && list_last;
 
 endmodule

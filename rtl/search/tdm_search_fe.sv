@@ -130,6 +130,12 @@ module tdm_search_fe
   logic handshake;
   logic unused_fields;
 
+  // Token taken in the previous cycle, whose fields enter the meta ring one cycle later
+  logic pend_valid;
+  logic [TAG_BITS-1:0] pend_tag;
+  meta_t pend_meta;
+  meta_t ring_word;
+
   // PRB flags of the PRB whose REs are passing, kept across an abort
   logic kept_valid;
   logic [SEQ_W-1:0] kept_seq;
@@ -204,7 +210,6 @@ module tdm_search_fe
   assign match = head_context.alloc && !head_context.unnamed && (head_context.seq == re.job.seq)
               && (head_context.prb == re.prb);
   assign erased = re.erased || re.marker || dead || head_context.erased;
-  assign kept_match = kept_valid && (kept_seq == re.job.seq) && (kept_prb == re.prb);
   assign releases = !dead && re.last_of_prb;
   assign token_ok = re_i.valid && (dead || (match && head_context.fe_loaded));
 
@@ -243,13 +248,7 @@ module tdm_search_fe
     meta_new.flags.marker = re.marker;
     meta_new.flags.tightened = tight && !erased;
     meta_new.flags.bank = dead ? 1'b0 : head_pointer;
-    if (!dead) begin
-      meta_new.prb_flags = head_context.prb_flags;
-    end else if (kept_match && !re.marker) begin
-      meta_new.prb_flags = kept_flags;
-    end else begin
-      meta_new.prb_flags = '0;
-    end
+    meta_new.prb_flags = dead ? '0 : head_context.prb_flags;
     meta_new.c_eff = (tight && !erased) ? (re.job.c >> cfg.tight_shift) : re.job.c;
   end
 
@@ -304,16 +303,43 @@ module tdm_search_fe
     end
   end
 
+  // Hold the taken token for one cycle, so that the meta ring and the kept PRB flags are written
+  // from registers and not from the RE stream
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_valid <= 1'b0;
+    end else begin
+      pend_valid <= take_token;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_token) begin
+      pend_tag <= next_tag;
+      pend_meta <= meta_new;
+    end
+  end
+
   // Keep the flags of the PRB in progress, so that its REs that an abort ends carry the same
-  // flags as those that passed before it. The entry ends with the PRB or the job, because a
-  // sequence number can name a new job only after the last token of the old one.
+  // flags as those that passed before it. A token without state of the kept PRB takes them. The
+  // entry ends with the PRB or the job, because a sequence number can name a new job only after
+  // the last token of the old one.
+  assign kept_match = kept_valid && (kept_seq == pend_meta.job.seq) && (kept_prb == pend_meta.prb);
+
+  always_comb begin
+    ring_word = pend_meta;
+    if (pend_meta.flags.no_state && !pend_meta.flags.marker && kept_match) begin
+      ring_word.prb_flags = kept_flags;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       kept_valid <= 1'b0;
-    end else if (take_token) begin
-      if (re.marker || re.last_of_prb || re.last_of_job) begin
+    end else if (pend_valid) begin
+      if (pend_meta.flags.marker || pend_meta.flags.last_of_prb || pend_meta.flags.last_of_job) begin
         kept_valid <= 1'b0;
-      end else if (!dead) begin
+      end else if (!pend_meta.flags.no_state) begin
         kept_valid <= 1'b1;
       end else if (!kept_match) begin
         kept_valid <= 1'b0;
@@ -322,10 +348,16 @@ module tdm_search_fe
   end
 
   always_ff @(posedge clk) begin
-    if (take_token && !dead) begin
-      kept_seq <= re.job.seq;
-      kept_prb <= re.prb;
-      kept_flags <= head_context.prb_flags;
+    if (pend_valid && !pend_meta.flags.no_state) begin
+      kept_seq <= pend_meta.job.seq;
+      kept_prb <= pend_meta.prb;
+      kept_flags <= pend_meta.prb_flags;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pend_valid) begin
+      meta_ring[pend_tag] <= ring_word;
     end
   end
 
@@ -358,7 +390,6 @@ module tdm_search_fe
       issue_bank <= head_pointer;
       issue_layers <= re.job.layers;
       issue_y <= re.y;
-      meta_ring[next_tag] <= meta_new;
     end
   end
 
@@ -386,7 +417,8 @@ module tdm_search_fe
   );
 
   // Token into the stages and y0 into the side FIFO, always together. The FIFO is written only
-  // here, so it cannot fill while a token waits.
+  // here, so it cannot fill while a token waits. The rotation takes more than one cycle, so the
+  // ring entry of a token is written before the token leaves it.
   assign meta_out = meta_ring[rotate_tag];
 
   always_comb begin
@@ -429,6 +461,6 @@ module tdm_search_fe
   assign unused_fields = ^{cfg.watchdog_limit, cfg.llr_clip, alloc_hdr.perm, alloc_hdr.gain};
 
   assign busy = issue_valid || rotate_busy || y0_busy || contexts[0].alloc || contexts[1].alloc
-             || header_pending || loader_active;
+             || header_pending || loader_active || pend_valid;
 
 endmodule
