@@ -197,6 +197,10 @@ Weaknesses found by review or probes
 * ``top_parity_full_buffer_late`` relies on a measured delay of 753 cycles from the release of
   the output to the parity event. If that delay changes, the test fails with a message that
   the engine was expected to be still reducing.
+* ``top_ports_abort_flags_sweep`` counts on the search starting the third PRB of its job about
+  145 REs into the output, inside its range of 136 to 151 REs, and then bisects to that cycle. If
+  the start moves out of the range, the test fails with a message that it found no step into a
+  new PRB.
 * The header tests write to storage inside the state buffer, so they run only on the
   simulation build without the RAM macros.
 * On ill-conditioned channels the last row of ``Qh`` still carries the rounding of the column

@@ -64,7 +64,8 @@ missing on it, flags that change within a PRB).
 An aborted job is checked in the same way, except that an RE may leave erased with the
 aborted flag. The REs that leave must be a prefix of the job in order, and the PRB flags and
 the last-of-job flag of an aborted RE are not checked. The record must then report the REs
-that left. The test ``top_ports_abort_prb_flags`` checks the PRB flags of aborted REs.
+that left. The tests ``top_ports_abort_prb_flags`` and ``top_ports_abort_flags_sweep`` check the
+PRB flags of aborted REs.
 
 Running the tests
 -----------------
@@ -310,6 +311,17 @@ Top-level tests
        ``tuser`` bits 5 to 8 must be the same on every RE of each PRB that leaves, the erased
        ones included, and equal the model's flags
      - PRB flags of aborted REs
+     -
+   * - ``top_ports_abort_flags_sweep``
+     - a 4-PRB job of rank-deficient and capped PRBs in turn, with no input gaps and no
+       backpressure, aborted without flush once each of 136 to 151 of its REs has left, then in
+       every cycle around the first abort that finds the third PRB started in the search, which
+       is found by bisection. Bits 5 to 8 must be the same on every RE of each PRB that leaves,
+       equal the model's flags on a PRB cut inside, and be the model's flags or zero on a PRB
+       that left wholly aborted. After each abort the block must be idle, and a clean job on the
+       cut PRB's number must be bit-exact
+     - an abort at each RE around the end of a PRB, an abort in the cycles in which the search
+       starts a PRB
      -
    * - ``top_ports_llr_clip_change``
      - ``LLR_CLIP`` halved during a job at three points. No bound assertion may fire, REs that

@@ -1,5 +1,6 @@
 """Top-level tests at the ports."""
 
+import itertools
 import random
 from collections import Counter
 from dataclasses import replace
@@ -10,9 +11,10 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Time
 import tdm_regs as regs
 from tdm_model.job import Job
 from tdm_top_env import (PRB_FLAG_BITS, RE_PER_PRB, U_ABORTED, U_CAPPED, U_ERASED, U_FIRST_RE,
-                         U_PRB_SHIFT, U_RANK_DEF, U_TAG_SHIFT, U_WATCHDOG, CheckError, JobExpect,
-                         JobStim, PrbExpect, TopEnv, TransferLog, bit, check_after_reset, drain_log,
-                         make_stimulus, random_job, setup, watch_output, watch_read_data)
+                         U_PRB_SHIFT, U_RANK_DEF, U_TAG_SHIFT, U_WATCHDOG, CheckError,
+                         JobExpect, JobStim, PrbExpect, TopEnv, TransferLog, bit, check_after_reset,
+                         drain_log, make_stimulus, random_job, setup, watch_output,
+                         watch_read_data)
 from test_top_corner import duplicate_columns, model_states
 from test_top_errors import clear_events, report_recovery
 from test_top_recovery import correlated_channel
@@ -114,83 +116,133 @@ async def test_watchdog_log(dut):
 
 # PRB flags of REs erased by an abort
 
-async def abort_with_flags(env, name, stim, flag, out_log):
-    """Abort after 40 REs of the first PRB and check bits 5 to 8 of every RE that leaves."""
-    dut = env.dut
-    job = stim.job
-    states = model_states(stim)
-    if not getattr(states[0], {U_CAPPED: "prb_capped", U_RANK_DEF: "rank_def"}[flag]):
-        raise CheckError(f"{name}: the model does not flag bit {flag} on the first PRB")
-    await clear_events(env)
-
-    # Collect the tuser of every beat of the job, by PRB
+def collect_users(env):
+    """tuser words of every RE that leaves, by tag and PRB number."""
     leaving = {}
 
     def collect(out):
-        if tag_of(out.users[0]) == job.tag:
-            leaving.setdefault(prb_of(out.users[0]), []).append(out.users)
+        leaving.setdefault((tag_of(out.users[0]), prb_of(out.users[0])), []).append(out.users)
     watch_output(env, collect)
+    return leaving
 
-    # Start the job and abort once 40 REs have left
-    await env.push(job)
+
+def res_left(out_log, start):
+    return sum(bit(user, U_FIRST_RE) for user in out_log.users[start:])
+
+
+async def abort_after(env, name, stim, out_log, count=None, offset=None):
+    """Run a job and abort it once `count` of its REs have left, or `offset` cycles after its
+    beats were queued, then wait for idle and check its record.
+
+    Returns the expected job, the cycles from the abort write to idle and the cycle of the
+    write counted from the queueing of the beats.
+    """
+    await env.push(stim.job)
     job_expect = env.expect(stim)
     start_out = len(out_log)
+    queued = env.cycle
     env.send(stim)
-    await wait_for(env, lambda: sum(bit(user, U_FIRST_RE) for user in out_log.users[start_out:]) >= 40,
-                   40000, f"{name}: 40 REs did not leave")
+    if offset is None:
+        await wait_for(env, lambda: res_left(out_log, start_out) >= count, 40000,
+                       f"{name}: {count} REs did not leave")
+    else:
+        await wait_for(env, lambda: env.cycle >= queued + offset, offset + 1,
+                       f"{name}: cycle {offset} not reached")
+
+    # Abort and wait for idle
     job_expect.aborted = True
     start = env.cycle
     await env.write(regs.CONTROL, regs.CONTROL_ABORT)
-    dut._log.info("%s: abort written at cycle %d", name, start)
+    env.dut._log.info("%s: abort written at cycle %d, %d after the job's beats were queued", name,
+                      start, start - queued)
     await env.wait_idle(limit=20000)
     cycles = env.cycle - start
     await env.check_record(job_expect)
-    report_recovery(env, f"abort of a PRB with bit {flag}", cycles)
     env.ch_source.clear()
     env.re_source.clear()
-    await ClockCycles(dut.clk, 10)
+    await ClockCycles(env.dut.clk, 10)
+    return job_expect, cycles, start - queued
 
-    # Check bits 5 to 8 on every beat of every PRB that left
+
+def model_prb_flags(prb):
+    flags = prb.flags()
+    return tuple(flags[position] for position in PRB_FLAG_BITS)
+
+
+def check_prb_flags(env, name, job_expect, leaving):
+    """Check bits 5 to 8 of every PRB of an aborted job.
+
+    Returns the index of the PRB of the first aborted RE and the count of its REs that kept
+    their LLRs. A PRB cut inside must carry the model's flags on every RE. A PRB that left
+    wholly aborted may have had no RE with state, so it carries the model's flags or none,
+    the same on every RE.
+    """
+    job = job_expect.job
+    cut = None
+    cut_kept = 0
+    zero = (0,) * len(PRB_FLAG_BITS)
     for prb_index, prb in enumerate(job_expect.prbs):
-        res = leaving.get(prb.number, [])
+        res = leaving.get((job.tag, prb.number), [])
         values = Counter(prb_flags(user) for users in res for user in users)
         aborted = sum(bit(users[0], U_ABORTED) for users in res)
         kept = sum(not bit(users[0], U_ERASED) for users in res)
-        want = prb.flags()
-        want = tuple(want[position] for position in PRB_FLAG_BITS)
-        dut._log.info("%s: PRB %d, %d REs left (%d with LLRs, %d aborted), bits 5 to 8 %s, model %s",
-                      name, prb.number, len(res), kept, aborted, dict(values), want)
+        want = model_prb_flags(prb)
+        env.dut._log.info("%s: PRB %d, %d REs left (%d with LLRs, %d aborted), bits 5 to 8 %s, "
+                          "model %s", name, prb.number, len(res), kept, aborted, dict(values), want)
         if len(values) > 1:
             raise CheckError(f"{name}: bits 5 to 8 differ within PRB {prb.number}: {dict(values)}")
-        if prb_index == 0:
-            if not kept or not aborted:
-                raise CheckError(f"{name}: the abort did not cut the first PRB ({kept} REs with "
-                                 f"LLRs, {aborted} aborted)")
-            if set(values) != {want}:
-                raise CheckError(f"{name}: PRB {prb.number} left with bits 5 to 8 {dict(values)}, "
-                                 f"expected {want}")
-        else:
-            for seen in values:
-                if any(value not in (0, model) for value, model in zip(seen, want)):
-                    raise CheckError(f"{name}: PRB {prb.number} left with bits 5 to 8 {seen}, "
-                                     f"model {want}")
-    dut._log.info("%s: idle %d cycles after the abort", name, cycles)
+        if cut is None and aborted:
+            cut = prb_index
+            cut_kept = kept
+        allowed = {want} if kept else {want, zero}
+        if not set(values) <= allowed:
+            raise CheckError(f"{name}: PRB {prb.number} left with bits 5 to 8 {dict(values)}, "
+                             f"expected {' or '.join(map(str, sorted(allowed)))}")
+    if cut is None:
+        raise CheckError(f"{name}: no RE left aborted")
+    return cut, cut_kept
+
+
+async def abort_with_flags(env, name, stim, flag, out_log):
+    """Abort after 40 REs of the first PRB and check bits 5 to 8 of every RE that leaves."""
+    if not getattr(model_states(stim)[0], {U_CAPPED: "prb_capped", U_RANK_DEF: "rank_def"}[flag]):
+        raise CheckError(f"{name}: the model does not flag bit {flag} on the first PRB")
+    await clear_events(env)
+    leaving = collect_users(env)
+
+    # Abort once 40 REs have left
+    job_expect, cycles, _ = await abort_after(env, name, stim, out_log, count=40)
+    report_recovery(env, f"abort of a PRB with bit {flag}", cycles)
+    cut, kept = check_prb_flags(env, name, job_expect, leaving)
+    if cut or not kept:
+        raise CheckError(f"{name}: the abort did not cut the first PRB inside (first aborted RE "
+                         f"in PRB {job_expect.prbs[cut].number}, {kept} REs before it)")
+    env.dut._log.info("%s: idle %d cycles after the abort", name, cycles)
 
     # Run the same data clean, bit-exact
-    await env.run_job(JobStim(job=job.with_(tag=job.tag + 1), prbs=stim.prbs))
+    await env.run_job(JobStim(job=stim.job.with_(tag=stim.job.tag + 1), prbs=stim.prbs))
 
 
-def flagged_stimulus(job, channel, flag, seed, ebn0_db):
-    # Take the first seed whose first PRB the model flags
+def flagged_stimulus(job, channels, flags, seed, ebn0_db):
+    """Take the first seed for which the model gives PRB n bit flags[n] on channels[n].
+
+    Channels and flags repeat over the PRBs. A rank-deficient PRB also gets a zero noise
+    variance, and only the PRBs that `flags` lists are checked.
+    """
     for attempt in range(20):
+        order = itertools.count()
+
+        def channel(rng, job):
+            return channels[next(order) % len(channels)](rng, job)
         stim = make_stimulus(job, seed + attempt, ebn0_db=ebn0_db, channel=channel)
-        if flag == U_RANK_DEF:
-            for prb in stim.prbs:
+        for index, prb in enumerate(stim.prbs):
+            if flags[index % len(flags)] == U_RANK_DEF:
                 prb.nvar_q = 0
-        state = model_states(stim)[0]
-        if state.prb_capped if flag == U_CAPPED else state.rank_def:
+        states = model_states(stim)
+        if all(states[index].prb_capped if flag == U_CAPPED else states[index].rank_def
+               for index, flag in enumerate(flags[:len(states)])):
             return stim
-    raise CheckError(f"no stimulus from seed {seed} gives bit {flag} on the first PRB")
+    raise CheckError(f"no stimulus from seed {seed} gives bits {flags} on the first PRBs")
 
 
 @cocotb.test()
@@ -201,13 +253,103 @@ async def test_abort_prb_flags(dut):
     # Capped by swap_cap 0 on a correlated channel
     capped = Job(layers=8, mods=(2,) * 8, m=8, c=64, adaptive_en=0, lll_en=1, delta=99, swap_cap=0,
                  llr_scale=16, tag=50, first_prb=30, prb_count=2)
-    stim = flagged_stimulus(capped, correlated_channel(0.9), U_CAPPED, 5010, 23.0)
+    stim = flagged_stimulus(capped, (correlated_channel(0.9),), (U_CAPPED,), 5010, 23.0)
     await abort_with_flags(env, "capped PRB", stim, U_CAPPED, out_log)
 
     # Rank deficient by two equal columns and a zero noise variance
     rank = Job(layers=8, mods=(1,) * 8, m=8, c=64, lll_en=0, tag=60, first_prb=200, prb_count=2)
-    stim = flagged_stimulus(rank, duplicate_columns, U_RANK_DEF, 5020, 30.0)
+    stim = flagged_stimulus(rank, (duplicate_columns,), (U_RANK_DEF,), 5020, 30.0)
     await abort_with_flags(env, "rank-deficient PRB", stim, U_RANK_DEF, out_log)
+    await env.finish()
+
+
+# Abort swept over the REs of flagged PRBs
+
+# REs of the job that leave before each abort of the sweep. The range takes the cut across the
+# end of the first PRB while the search moves from the second PRB into the third, which it
+# enters only once that PRB's state is written, about 145 REs into the output.
+SWEEP_RES = range(136, 152)
+
+# Cycles after the step of the search into a new PRB at which the abort is also written
+STEP_CYCLES = range(-2, 4)
+
+
+def flagged_prbs(job_expect, leaving):
+    """Indices of the PRBs of a job that left with any of bits 5 to 8 set."""
+    job = job_expect.job
+    return [index for index, prb in enumerate(job_expect.prbs)
+            if any(any(prb_flags(user)) for users in leaving.get((job.tag, prb.number), [])
+                   for user in users)]
+
+
+@cocotb.test()
+async def test_abort_flags_sweep(dut):
+    env = await start_env(dut, 801)
+    env.limit_cycles(20000 + 8000 * (len(SWEEP_RES) + 10 + len(STEP_CYCLES)))
+    out_log = TransferLog(env, "m_axis_llr")
+    leaving = collect_users(env)
+    await clear_events(env)
+
+    # Rank-deficient and capped PRBs in turn, so that neighbours differ in bit 5
+    job = Job(layers=8, mods=(1,) * 8, m=8, c=64, adaptive_en=0, lll_en=1, delta=99, swap_cap=0,
+              llr_scale=16, tag=0, first_prb=120, prb_count=4)
+    stim = flagged_stimulus(job, (duplicate_columns, correlated_channel(0.9)),
+                            (U_RANK_DEF, U_CAPPED), 8010, 23.0)
+    flags = [model_prb_flags(PrbExpect(stim, index, env.cfg)) for index in range(job.prb_count)]
+    dut._log.info("PRB flags of the model, bits 5 to 8: %s", flags)
+    if any(first == second for first, second in zip(flags, flags[1:])) or not all(map(any, flags)):
+        raise CheckError(f"the model flags {flags} leave a PRB unflagged or equal to its neighbour")
+    points = []
+
+    async def sweep_point(count=None, offset=None):
+        # Abort, check the flags, then run a clean job on the number of the PRB cut
+        index = len(points)
+        name = f"abort after {count} REs" if offset is None else f"abort at cycle {offset}"
+        aborted = JobStim(job=job.with_(tag=2 * index), prbs=stim.prbs)
+        job_expect, cycles, written = await abort_after(env, name, aborted, out_log, count, offset)
+        cut, kept = check_prb_flags(env, name, job_expect, leaving)
+        reached = flagged_prbs(job_expect, leaving)
+        points.append((written, max(reached, default=-1)))
+        dut._log.info("point %d, %s: first aborted RE is RE %d of PRB %d, PRBs with flags %s, idle "
+                      "%d cycles after the abort", index, name, kept, job_expect.prbs[cut].number,
+                      [job.first_prb + n for n in reached], cycles)
+        clean = Job(layers=2, mods=(0,) * 8, m=4, c=64, lll_en=1, delta=75, swap_cap=255,
+                    llr_scale=16, tag=2 * index + 1, first_prb=job_expect.prbs[cut].number,
+                    prb_count=1)
+        await env.run_job(make_stimulus(clean, 8020 + index, ebn0_db=20.0))
+        return points[-1][1]
+
+    # Sweep the abort over consecutive counts of REs out
+    for count in SWEEP_RES:
+        await sweep_point(count=count)
+
+    # Find the abort cycles between which the search stepped into a new PRB
+    ordered = sorted(points)
+    steps = [(before, after) for before, after in zip(ordered, ordered[1:]) if after[1] > before[1]]
+    if len(steps) != 1:
+        raise CheckError(f"expected one step of the search into a new PRB, found {steps}")
+    (low, low_prb), (high, _) = steps[0]
+    dut._log.info("the search steps into PRB %d between abort cycles %d and %d",
+                  job.first_prb + low_prb + 1, low, high)
+
+    # Bisect to the first abort cycle that finds the new PRB started
+    while high - low > 1:
+        middle = (low + high) // 2
+        if await sweep_point(offset=middle) > low_prb:
+            high = middle
+        else:
+            low = middle
+    dut._log.info("first abort cycle after the step: %d", high)
+
+    # Abort in every cycle around the step, where the search writes the new PRB's flags
+    done = {written for written, _ in points}
+    for delta in STEP_CYCLES:
+        if high + delta not in done:
+            await sweep_point(offset=high + delta)
+    dut._log.info("%d aborts checked", len(points))
+
+    # Run the flagged job clean, bit-exact
+    await env.run_job(JobStim(job=job.with_(tag=200), prbs=stim.prbs))
     await env.finish()
 
 
