@@ -201,6 +201,11 @@ Weaknesses found by review or probes
   145 REs into the output, inside its range of 136 to 151 REs, and then bisects to that cycle. If
   the start moves out of the range, the test fails with a message that it found no step into a
   new PRB.
+* Whether a ``WATCHDOG`` report meets a ``TIGHTENED`` report of tdm_search in the same cycle
+  cannot be seen at the ports. ``top_ports_event_collision`` starts 48 tightened PRBs behind PRBs
+  that are still being cut. In a trial run that polled the two event counters, a watchdog report
+  fell in about one cycle in eight around the start of such a PRB, so a run meets the held report
+  about six times, by chance rather than by construction.
 * The header tests write to storage inside the state buffer, so they run only on the
   simulation build without the RAM macros.
 * On ill-conditioned channels the last row of ``Qh`` still carries the rounding of the column

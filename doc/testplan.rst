@@ -323,6 +323,18 @@ Top-level tests
      - an abort at each RE around the end of a PRB, an abort in the cycles in which the search
        starts a PRB
      -
+   * - ``top_ports_event_collision``
+     - 12 groups of two jobs sent back to back with ``WATCHDOG`` 1, ``RE_INTERVAL`` 256 and
+       ``WATERMARK`` 4, so that every PRB is tightened. PRBs whose last 40 REs are noisy and cut
+       alternate with clean PRBs that are never cut, and the log is drained while they run.
+       Every ``WATCHDOG`` entry must come from tdm_search and name a PRB with REs flagged
+       watchdog, every ``TIGHTENED`` entry a tightened PRB, and no entry may hold both. Each
+       tightened PRB must have one ``TIGHTENED`` report and the first PRB with cuts a
+       ``WATCHDOG`` entry, and the counters must equal the entries by class when the log did not
+       overflow. From the ``IDLE`` interrupt on, the log and the counters must stay still for
+       300 cycles, and no later entry may name a job that went idle
+     - a watchdog report held behind a tightened report
+     -
    * - ``top_ports_llr_clip_change``
      - ``LLR_CLIP`` halved during a job at three points. No bound assertion may fire, REs that
        left before the write must use the old clip, REs that entered after it the new one, and

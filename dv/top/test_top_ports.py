@@ -6,14 +6,16 @@ from collections import Counter
 from dataclasses import replace
 
 import cocotb
+import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 import tdm_regs as regs
+from tdm_model import bittrue, stimulus
 from tdm_model.job import Job
 from tdm_top_env import (PRB_FLAG_BITS, RE_PER_PRB, U_ABORTED, U_CAPPED, U_ERASED, U_FIRST_RE,
-                         U_PRB_SHIFT, U_RANK_DEF, U_TAG_SHIFT, U_WATCHDOG, CheckError,
+                         U_PRB_SHIFT, U_RANK_DEF, U_TAG_SHIFT, U_TIGHT, U_WATCHDOG, CheckError,
                          JobExpect, JobStim, PrbExpect, TopEnv, TransferLog, bit, check_after_reset,
-                         drain_log, make_stimulus, random_job, setup, watch_output,
+                         drain_log, make_stimulus, pop_log_entry, random_job, setup, watch_output,
                          watch_read_data)
 from test_top_corner import duplicate_columns, model_states
 from test_top_errors import clear_events, report_recovery
@@ -350,6 +352,231 @@ async def test_abort_flags_sweep(dut):
 
     # Run the flagged job clean, bit-exact
     await env.run_job(JobStim(job=job.with_(tag=200), prbs=stim.prbs))
+    await env.finish()
+
+
+# Watchdog and tightened reports of tdm_search in the same span
+
+# One batch of candidates a stage cuts the noisy REs, and a schedule of one RE a cycle with a low
+# watermark tightens every PRB from its first REs
+COLLISION_SETTINGS = {"watchdog_limit": 1, "re_interval": 256, "watermark": 4, "tight_shift": 1}
+
+# Noisy REs at the end of a noisy PRB. Only the last 40 or so REs of a PRB are still in the
+# stages when the next PRB starts, so the REs before them are kept clean to spare the log.
+NOISY_TAIL = 40
+
+# Stages cut over a noisy PRB, as many as the log takes while it is drained
+NOISY_CUTS = range(25, 42)
+
+# Jobs of each group, as a letter per PRB: N noisy, C clean
+GROUP_LAYOUTS = ("NCN", "CNCNC")
+
+# Cycles after the IDLE interrupt for which the log and the counters must stay still
+AFTER_IDLE = 300
+
+
+def cut_stages(prb, job, cfg, tightened):
+    """Stages that the model's watchdog cuts over every RE of a PRB."""
+    state = bittrue.prepare(prb.H_q, prb.nvar_q, job)
+    _, _, _, loads = bittrue.detect_batch(state, prb.y_q, job, cfg,
+                                          np.full(RE_PER_PRB, tightened))
+    return int((loads > 8 * cfg.watchdog_limit).sum())
+
+
+def fixed_channel(channel):
+    return lambda rng, job: channel
+
+
+def collision_stimulus(job, layout, seed, cfg):
+    """A job with one PRB per letter of the layout, noisy PRBs cut and clean ones never."""
+    single = job.with_(prb_count=1)
+    prbs = []
+    for index, kind in enumerate(layout):
+        for attempt in range(40):
+            prb_seed = seed + 100 * index + attempt
+            channel = stimulus.rayleigh_channel(np.random.default_rng(prb_seed), job.layers)
+            prb = make_stimulus(single, prb_seed, ebn0_db=30.0,
+                                channel=fixed_channel(channel)).prbs[0]
+            if kind == "C":
+                if not cut_stages(prb, job, cfg, False) and not cut_stages(prb, job, cfg, True):
+                    break
+                continue
+
+            # Give the tail the noise of a low Eb/N0 on the same channel and symbols
+            noisy = make_stimulus(single, prb_seed, ebn0_db=2.0 * (attempt % 4) - 2.0,
+                                  channel=fixed_channel(channel)).prbs[0]
+            noisy.y_q[:RE_PER_PRB - NOISY_TAIL] = prb.y_q[:RE_PER_PRB - NOISY_TAIL]
+            prb = noisy
+            if cut_stages(prb, job, cfg, True) in NOISY_CUTS:
+                break
+        else:
+            raise CheckError(f"no {kind} PRB found from seed {seed + 100 * index}")
+        prbs.append(prb)
+    return JobStim(job=job.with_(prb_count=len(layout)), prbs=prbs)
+
+
+async def log_and_counters(env):
+    status = await env.read(regs.LOG_STATUS)
+    counts = [await env.read(regs.event_count(k)) for k in range(regs.EV_CLASSES)]
+    return regs.field(status, "LOG_STATUS_COUNT"), bool(status & regs.LOG_STATUS_OVERFLOW), counts
+
+
+def named(entry):
+    return entry["tag"], entry["prb"]
+
+
+async def run_collision_group(env, stims, users, closed):
+    """Run jobs back to back, drain the log until the IDLE interrupt and check the entries."""
+    dut = env.dut
+    await clear_events(env)
+    await env.write(regs.IRQ_STATUS, 0xF)
+    await env.write(regs.IRQ_ENABLE, regs.IRQ_IDLE)
+
+    # Push every job, then send them back to back
+    expects = []
+    for stim in stims:
+        await env.push(stim.job)
+        expects.append(env.expect(stim))
+    for stim in stims:
+        env.send(stim)
+
+    # Drain the log while the jobs run
+    idle = []
+
+    async def watch_idle():
+        await RisingEdge(dut.irq)
+        idle.append(env.cycle)
+    cocotb.start_soon(watch_idle())
+    entries = []
+    start = env.cycle
+    while not idle:
+        entry = await pop_log_entry(env)
+        if entry is not None:
+            if entry["tag"] in closed:
+                raise CheckError(f"log entry {entry} names tag {entry['tag']}, whose job went idle")
+            entries.append(entry)
+        if env.cycle - start > 60000:
+            raise CheckError("no IDLE interrupt within 60000 cycles")
+
+    # Check that nothing reaches the log or the counters once the block is idle
+    if not (await env.status())["idle"]:
+        raise CheckError("IDLE interrupt raised while STATUS.IDLE reads 0")
+    at_idle = await log_and_counters(env)
+    await ClockCycles(dut.clk, AFTER_IDLE)
+    later = await log_and_counters(env)
+    if later != at_idle:
+        raise CheckError(f"log and counters changed after the IDLE interrupt: (count, overflow, "
+                         f"counters) {at_idle} at idle, {later} {AFTER_IDLE} cycles later")
+    entries += await drain_log(env)
+    for expect in expects:
+        await env.check_record(expect)
+    closed.update(stim.job.tag for stim in stims)
+    _, overflow, counts = at_idle
+
+    # REs that left flagged watchdog or tightened, by tag and PRB in output order
+    order = [(stim.job.tag, number) for stim in stims for number in stim.prb_numbers]
+    watchdog = [name for name in order
+                if any(bit(res[0], U_WATCHDOG) for res in users.get(name, []))]
+    tightened = [name for name in order
+                 if any(bit(res[0], U_TIGHT) for res in users.get(name, []))]
+    dut._log.info("%d PRBs: %d with REs flagged watchdog, %d tightened; %d log entries, overflow "
+                  "%d, idle at cycle %d", len(order), len(watchdog), len(tightened), len(entries),
+                  overflow, idle[0])
+
+    # A tightened PRB without cuts behind one with cuts is where the reports can meet
+    meeting = [name for before, name in zip(order, order[1:])
+               if before in watchdog and name in tightened and name not in watchdog]
+    if not meeting:
+        raise CheckError(f"no tightened PRB without cuts follows a PRB with cuts in {order}")
+
+    # Check the class, source and name of every watchdog and tightened entry
+    for entry in entries:
+        has_watchdog = entry["events"] >> regs.EV_WATCHDOG & 1
+        has_tightened = entry["events"] >> regs.EV_TIGHTENED & 1
+        if (has_watchdog or has_tightened) and entry["source"] != regs.SRC_SEARCH:
+            raise CheckError(f"entry {entry} reports a search event from source {entry['source']}")
+        if has_watchdog and has_tightened:
+            raise CheckError(f"entry {entry} holds WATCHDOG and TIGHTENED together")
+        if has_watchdog and named(entry) not in watchdog:
+            raise CheckError(f"WATCHDOG entry {entry} names a PRB without an RE flagged watchdog")
+        if has_tightened and named(entry) not in tightened:
+            raise CheckError(f"TIGHTENED entry {entry} names a PRB without a tightened RE")
+    classes = [sum(entry["events"] >> k & 1 for entry in entries) for k in range(regs.EV_CLASSES)]
+    dut._log.info("WATCHDOG: %d entries, count %d; TIGHTENED: %d entries, count %d; %d tightened "
+                  "PRBs without cuts behind PRBs with cuts", classes[regs.EV_WATCHDOG],
+                  counts[regs.EV_WATCHDOG], classes[regs.EV_TIGHTENED], counts[regs.EV_TIGHTENED],
+                  len(meeting))
+
+    # One tightened report per tightened PRB, which the counter keeps even past an overflow
+    if counts[regs.EV_TIGHTENED] != len(tightened):
+        raise CheckError(f"EVENT_COUNT[TIGHTENED] is {counts[regs.EV_TIGHTENED]} for "
+                         f"{len(tightened)} tightened PRBs")
+    if watchdog and not counts[regs.EV_WATCHDOG]:
+        raise CheckError(f"REs flagged watchdog in {watchdog} and EVENT_COUNT[WATCHDOG] is zero")
+    for k in range(regs.EV_CLASSES):
+        if counts[k] < classes[k]:
+            raise CheckError(f"EVENT_COUNT[{k}] is {counts[k]} for {classes[k]} entries")
+    if overflow:
+        dut._log.info("log overflowed, so entries and counters are not compared")
+        return len(meeting), overflow
+
+    # Without an overflow the entries hold every report
+    if classes != counts:
+        raise CheckError(f"event counters {counts} differ from the entries by class {classes}")
+    for name in tightened:
+        found = sum(entry["events"] >> regs.EV_TIGHTENED & 1 and named(entry) == name
+                    for entry in entries)
+        if found != 1:
+            raise CheckError(f"{found} TIGHTENED entries name tightened PRB {name}")
+
+    # Only the first PRB with cuts is sure of a WATCHDOG entry of its own. A later PRB's cuts can
+    # all fall in cycles in which an older RE is cut too, or join a report held behind a
+    # tightened one, and then carry the older name.
+    if watchdog and not any(entry["events"] >> regs.EV_WATCHDOG & 1 and named(entry) == watchdog[0]
+                            for entry in entries):
+        raise CheckError(f"no WATCHDOG entry names {watchdog[0]}, the first PRB with cuts")
+    unnamed = [name for name in watchdog
+               if not any(entry["events"] >> regs.EV_WATCHDOG & 1 and named(entry) == name
+                          for entry in entries)]
+    if unnamed:
+        dut._log.info("PRBs with cuts and no WATCHDOG entry of their own: %s", unnamed)
+    return len(meeting), overflow
+
+
+@cocotb.test()
+async def test_event_collision(dut):
+    env = await start_env(dut, 901)
+    env.limit_cycles(160000)
+    await env.configure(**COLLISION_SETTINGS)
+    users = collect_users(env)
+    closed = set()
+    groups = (
+        Job(layers=4, mods=(1,) * 8, m=4, c=64, adaptive_en=1, lll_en=1, delta=75, first_prb=10),
+        Job(layers=8, mods=(1,) * 8, m=4, c=32, adaptive_en=1, lll_en=1, delta=90, first_prb=60),
+        Job(layers=3, mods=(1,) * 8, m=4, c=100, adaptive_en=1, lll_en=0, first_prb=200),
+        Job(layers=6, mods=(1,) * 8, m=4, c=48, adaptive_en=1, lll_en=1, delta=75, first_prb=120),
+    ) * 3
+    totals = Counter()
+    for index, base in enumerate(groups):
+        stims = [collision_stimulus(base.with_(tag=10 * index + number,
+                                               first_prb=base.first_prb + 3 * number),
+                                    layout, 9000 + 1000 * index + 100 * number, env.cfg)
+                 for number, layout in enumerate(GROUP_LAYOUTS)]
+        dut._log.info("group %d: %d layers, M %d, C %d, jobs %s", index, base.layers, base.m, base.c,
+                      [(stim.job.tag, layout) for stim, layout in zip(stims, GROUP_LAYOUTS)])
+        meeting, overflow = await run_collision_group(env, stims, users, closed)
+        totals.update(meeting=meeting, overflow=overflow)
+    dut._log.info("%d tightened PRBs without cuts behind PRBs with cuts, log overflow in %d of %d "
+                  "groups", totals["meeting"], totals["overflow"], len(groups))
+    if totals["overflow"] * 2 > len(groups):
+        raise CheckError("the log overflowed in most groups, so few entries were compared")
+
+    # Run a clean job at the reset settings
+    await env.write(regs.IRQ_ENABLE, 0)
+    await env.configure(watchdog_limit=regs.WATCHDOG_RESET, re_interval=regs.RE_INTERVAL_RESET,
+                        watermark=regs.WATERMARK_RESET, tight_shift=regs.TIGHT_SHIFT_RESET)
+    clean = Job(layers=4, mods=(2,) * 8, m=8, c=64, lll_en=1, tag=250, first_prb=30)
+    await env.run_job(make_stimulus(clean, 9900, ebn0_db=20.0))
     await env.finish()
 
 
