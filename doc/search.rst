@@ -170,7 +170,10 @@ discarded downstream.
 The PRB flags must be the same on every RE of a PRB that leaves, including the REs that an abort
 erases. The front end therefore keeps the ``{seq, prb}`` and ``prb_flags`` of the last token that
 it sent with state, and the abort does not clear them. A token without state with the same
-``{seq, prb}`` gets those flags. The kept PRB ends when a token with ``last_of_prb`` or
+``{seq, prb}`` gets those flags. The front end holds each token that it takes in a register for one
+cycle and compares and updates the kept name from there, so the RE stream of ``tdm_ingest`` does
+not reach the compare. The token's fields enter the tag ring from the same register, long before
+the rotation has finished with the token. The kept PRB ends when a token with ``last_of_prb`` or
 ``last_of_job``, a marker or a token of another PRB is taken, so a token without state of any
 other PRB, and every marker, carries zero flags. Note that a sequence number is given to a new job
 only after the last token of the old one, so the kept name cannot match a later job.
@@ -337,7 +340,7 @@ Events and status
 ~~~~~~~~~~~~~~~~~
 
 ``ctl.busy`` of ``tdm_search`` is high while the front end holds a token, a context or a
-state entry, or any token is inside the stages. ``ctl.prb_done`` pulses when a token with
+state entry, any token is inside the stages, or a report has not yet reached ``ctl.event_hit``. ``ctl.prb_done`` pulses when a token with
 ``last_of_prb`` leaves the stages.
 
 ``EV_WATCHDOG`` comes from the stages, and ``event_info`` names the job tag and PRB of the RE
@@ -345,12 +348,14 @@ whose enumeration was cut. Each stage keeps the ``{seq, prb}`` of every RE in it
 registers it with its cut, one cycle after the enumeration starts. ``tdm_search_pipe`` picks the
 cut nearest the output in a registered stage, so a cycle in which several stages cut gives one
 report, which names the RE in the lowest of those levels (the oldest RE). The tag is read from
-the job table, whose entry holds because the RE is still inside. The report reaches
-``ctl.event_hit`` two cycles after the enumeration starts.
-
-The unit writes one log entry a cycle, with one name. A watchdog report in a cycle in which the
+the job table, whose entry holds because the RE is still inside. The unit writes one log entry a cycle, with one name. A watchdog report in a cycle in which the
 front end reports ``EV_PARITY_STATE`` or ``EV_TIGHTENED`` is therefore held until the first cycle
 without a front-end event, and cuts in the meantime join the held report and keep its name.
+
+``ctl.event_hit`` and ``ctl.event_info`` come from registers, so every report reaches them one cycle
+after the front end or the pipeline raises it, and a watchdog report three cycles after the
+enumeration starts. No path then runs from the RE stream through the front end into
+``tdm_ctl``.
 
 Stages
 ------
