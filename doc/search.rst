@@ -173,7 +173,8 @@ it sent with state, and the abort does not clear them. A token without state wit
 ``{seq, prb}`` gets those flags. The front end holds each token that it takes in a register for one
 cycle and compares and updates the kept name from there, so the RE stream of ``tdm_ingest`` does
 not reach the compare. The token's fields enter the tag ring from the same register, long before
-the rotation has finished with the token. The kept PRB ends when a token with ``last_of_prb`` or
+the rotation has finished with the token, and ``c_eff`` of a tightened token is formed there from
+``c`` and the ``tight_shift`` taken with the token. The kept PRB ends when a token with ``last_of_prb`` or
 ``last_of_job``, a marker or a token of another PRB is taken, so a token without state of any
 other PRB, and every marker, carries zero flags. Note that a sequence number is given to a new job
 only after the last token of the old one, so the kept name cannot match a later job.
@@ -340,7 +341,7 @@ Events and status
 ~~~~~~~~~~~~~~~~~
 
 ``ctl.busy`` of ``tdm_search`` is high while the front end holds a token, a context or a
-state entry, any token is inside the stages, or a report has not yet reached ``ctl.event_hit``. ``ctl.prb_done`` pulses when a token with
+state entry, any token is inside the stages, or a report is on its way to ``ctl.event_hit``. ``ctl.prb_done`` pulses when a token with
 ``last_of_prb`` leaves the stages.
 
 ``EV_WATCHDOG`` comes from the stages, and ``event_info`` names the job tag and PRB of the RE
@@ -352,10 +353,10 @@ the job table, whose entry holds because the RE is still inside. The unit writes
 front end reports ``EV_PARITY_STATE`` or ``EV_TIGHTENED`` is therefore held until the first cycle
 without a front-end event, and cuts in the meantime join the held report and keep its name.
 
-``ctl.event_hit`` and ``ctl.event_info`` come from registers, so every report reaches them one cycle
-after the front end or the pipeline raises it, and a watchdog report three cycles after the
-enumeration starts. No path then runs from the RE stream through the front end into
-``tdm_ctl``.
+The unit registers the reports of the front end and of the pipeline and makes this decision on
+the registered reports, so no path runs from the RE stream through the front end into
+``tdm_ctl``. Every report therefore reaches ``ctl.event_hit`` one cycle after the front end or the
+pipeline raises it, and a watchdog report three cycles after the enumeration starts.
 
 Stages
 ------

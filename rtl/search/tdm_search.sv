@@ -37,10 +37,10 @@ module tdm_search
   logic watchdog_held;
   logic [TAG_W+PRB_W-1:0] watchdog_held_info;
   logic fe_reports;
-  tdm_event_t report_hit;
-  logic [TAG_W+PRB_W-1:0] report_info;
-  tdm_event_t report_hit_q;
-  logic [TAG_W+PRB_W-1:0] report_info_q;
+  tdm_event_t fe_event_q;
+  logic [TAG_W+PRB_W-1:0] fe_info_q;
+  logic watchdog_hit_q;
+  logic [TAG_W+PRB_W-1:0] watchdog_name_q;
   tdm_event_t fe_event;
   logic [TAG_W+PRB_W-1:0] fe_info;
   logic fe_busy;
@@ -125,12 +125,29 @@ module tdm_search
     end
   end
 
+  // Register the reports of the front end and the pipeline, so that no path runs from the RE
+  // stream through the front end into the control unit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fe_event_q <= '0;
+      watchdog_hit_q <= 1'b0;
+    end else begin
+      fe_event_q <= fe_event;
+      watchdog_hit_q <= watchdog_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fe_info_q <= fe_info;
+    watchdog_name_q <= {watchdog_tag, watchdog_prb};
+  end
+
   // Hold a watchdog report that meets an event of the front end until a cycle without one,
   // because the log entry of a cycle carries a single name. Cuts in the meantime join the held
   // report and keep its name.
-  assign fe_reports = (fe_event != '0);
-  assign watchdog_report = watchdog_held || watchdog_hit;
-  assign watchdog_info = watchdog_held ? watchdog_held_info : {watchdog_tag, watchdog_prb};
+  assign fe_reports = (fe_event_q != '0);
+  assign watchdog_report = watchdog_held || watchdog_hit_q;
+  assign watchdog_info = watchdog_held ? watchdog_held_info : watchdog_name_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -144,28 +161,14 @@ module tdm_search
     watchdog_held_info <= watchdog_info;
   end
 
-  // Decide the reports of a cycle
+  // Control sideband
   always_comb begin
-    report_hit = fe_event;
-    report_hit[EV_WATCHDOG] = watchdog_report && !fe_reports;
-    report_info = fe_reports ? fe_info : watchdog_info;
+    ctl.event_hit = fe_event_q;
+    ctl.event_hit[EV_WATCHDOG] = watchdog_report && !fe_reports;
+    ctl.event_info = fe_reports ? fe_info_q : watchdog_info;
   end
 
-  // Register the reports, so that no path runs from the RE stream through the front end into the
-  // control unit
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      report_hit_q <= '0;
-      report_info_q <= '0;
-    end else begin
-      report_hit_q <= report_hit;
-      report_info_q <= report_info;
-    end
-  end
-
-  assign ctl.event_hit = report_hit_q;
-  assign ctl.event_info = report_info_q;
-  assign ctl.busy = fe_busy || (inflight != '0) || watchdog_held || (report_hit_q != '0);
+  assign ctl.busy = fe_busy || (inflight != '0) || fe_reports || watchdog_report;
   assign ctl.prb_done = left && list_last;
 
 endmodule

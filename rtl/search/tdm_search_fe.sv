@@ -134,6 +134,7 @@ module tdm_search_fe
   logic pend_valid;
   logic [TAG_BITS-1:0] pend_tag;
   meta_t pend_meta;
+  logic [SHIFT_W-1:0] pend_shift;
   meta_t ring_word;
 
   // PRB flags of the PRB whose REs are passing, kept across an abort
@@ -249,7 +250,7 @@ module tdm_search_fe
     meta_new.flags.tightened = tight && !erased;
     meta_new.flags.bank = dead ? 1'b0 : head_pointer;
     meta_new.prb_flags = dead ? '0 : head_context.prb_flags;
-    meta_new.c_eff = (tight && !erased) ? (re.job.c >> cfg.tight_shift) : re.job.c;
+    meta_new.c_eff = re.job.c;
   end
 
   // Contexts, all dropped by an abort
@@ -317,6 +318,7 @@ module tdm_search_fe
     if (take_token) begin
       pend_tag <= next_tag;
       pend_meta <= meta_new;
+      pend_shift <= cfg.tight_shift;
     end
   end
 
@@ -326,10 +328,14 @@ module tdm_search_fe
   // the last token of the old one.
   assign kept_match = kept_valid && (kept_seq == pend_meta.job.seq) && (kept_prb == pend_meta.prb);
 
+  // Complete the ring entry with the kept flags and the tightened radius
   always_comb begin
     ring_word = pend_meta;
     if (pend_meta.flags.no_state && !pend_meta.flags.marker && kept_match) begin
       ring_word.prb_flags = kept_flags;
+    end
+    if (pend_meta.flags.tightened) begin
+      ring_word.c_eff = pend_meta.job.c >> pend_shift;
     end
   end
 
