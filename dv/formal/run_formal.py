@@ -164,7 +164,8 @@ def main():
 
     print()
     for proof, log in failed:
-        print(f"failed: {proof.name}, see {log.relative_to(ROOT)}")
+        shown = log.relative_to(ROOT) if log.is_relative_to(ROOT) else log
+        print(f"failed: {proof.name}, see {shown}")
     print(f"{len(proofs) - len(failed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
