@@ -28,6 +28,10 @@ Proofs
      - ``tdm_fifo``, registered output (``FWFT`` 0)
      - abc pdr
      - unbounded
+   * - ``fifo_depth4_head``, ``fifo_depth3_head``, ``fifo_depth1_head``
+     - ``tdm_fifo``, head word in a register (``FWFT`` 1, ``HEAD_REGISTER`` 1)
+     - abc pdr
+     - unbounded
    * - ``elastic``
      - ``tdm_elastic``
      - abc pdr
@@ -101,6 +105,12 @@ Every word or token is stamped on input by the harness, and the stamp is checked
    held. For the elastic buffer, ``in_ready`` follows a cycle in which the output was ready, and an
    accepted word is offered in the next cycle. Stamps are 6 bits for the FIFO and 4 bits for the elastic
    buffer, more than the depth, so they are never ambiguous.
+
+   With ``HEAD_REGISTER`` 1 the harness also runs a FIFO with the default head select on the same
+   inputs. ``in_ready``, ``out_valid`` and ``count`` of the two must be equal in every cycle. ``out_data``
+   must be equal in every cycle after the first push since reset, once the slot that is read has been
+   written outside reset. Storage is not reset, so the two FIFOs start with different contents, and a
+   slot holds the same word in both only after such a write.
 
 ``tdm_out``
    One RE, chosen freely, is marked in bit 0 of its PRB field, and one token with ``last_of_job`` is
@@ -331,7 +341,8 @@ Results
 -------
 
 These times were measured with ``make formal JOBS=4`` on a shared machine with 8 cores, while other
-jobs kept its load near 18.
+jobs kept its load near 18. The three ``_head`` proofs were timed later with
+``make formal PROOFS='fifo_*' JOBS=2`` on the same kind of machine.
 
 .. list-table::
    :header-rows: 1
@@ -365,6 +376,18 @@ jobs kept its load near 18.
      - unbounded
      - pass
      - 17 s
+   * - ``fifo_depth1_head``
+     - unbounded
+     - pass
+     - 1 s
+   * - ``fifo_depth3_head``
+     - unbounded
+     - pass
+     - 7 s
+   * - ``fifo_depth4_head``
+     - unbounded
+     - pass
+     - 9 s
    * - ``search_ctx``
      - unbounded, induction depth 2
      - pass
@@ -412,6 +435,10 @@ Each harness was also run against a copy of its unit with one fault, and each pr
      - Fault in the copy
    * - ``fifo_*``, ``elastic``
      - a read pointer that steps by two, a spare entry that never fills
+   * - ``fifo_*_head``
+     - a head register that ignores a push into an empty FIFO (all three fail), and one that takes the
+       pushed word on a pop when two words are held instead of one (depths 3 and 4 fail, while depth 1
+       never pushes and pops in one cycle)
    * - ``search_ctx``
      - a read pointer that steps by two
    * - ``search_stage_order``, ``search_stage_order_pairs``

@@ -26,12 +26,22 @@ FIFO
      - 1 (default) shows the head word on ``out_data`` while ``out_valid`` is asserted. 0 registers the
        output: ``out_data`` shows the word taken by a transfer from the cycle after that transfer until
        the next transfer.
+   * - ``HEAD_REGISTER``
+     - 0 (default) reads the head word from the storage through a select by the read pointer. 1, which
+       needs ``FWFT`` 1, holds the head word in a register of its own, so ``out_data`` comes straight from
+       a flop and ``out_ready`` only drives the last select in front of it.
 
 ``in_ready`` is asserted while fewer than ``DEPTH`` words are held, and ``out_valid`` while at least one is
 held. Both come from the count register, so neither depends on the other side in the same cycle. A push
 into a full FIFO is not possible, even with a pop in the same cycle. ``count`` gives the number of words
 held. A FIFO of more than 4,096 bits stops elaboration with an error, because such an array must use the
 RAM wrapper.
+
+With ``HEAD_REGISTER`` 1 the register is loaded with the word pushed into an empty FIFO, with the next
+stored word on a pop, or with the pushed word when the last word leaves in the same cycle. The FIFO then
+gives the same ``in_ready``, ``out_valid``, ``count`` and ``out_data`` in every cycle as with 0. The only
+exception lies between a reset and the first push after it, while ``out_valid`` is low. The register
+then keeps an older word, where the select shows entry 0 of the storage.
 
 The checker asserts that the count never exceeds ``DEPTH``, that there is no push when full and no pop
 when empty, that ``in_ready``, ``out_valid`` and ``count`` agree and follow the transfers, that a stalled

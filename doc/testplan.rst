@@ -687,10 +687,11 @@ from an independent implementation.
 
    * - test
      - what it checks
-   * - ``common_fifo``, ``common_fifo_registered``, ``common_fifo_single``
+   * - ``common_fifo``, ``common_fifo_registered``, ``common_fifo_single``,
+       ``common_fifo_head``
      - ``tdm_fifo`` with the head word shown at depth 5, with a registered output at depth
-       4 and at depth 1: fill to full, a push against full, drain to empty, and random
-       valid and ready against a queue model
+       4 and at depth 1, and with the head word in a register at depth 5: fill to full, a
+       push against full, drain to empty, and random valid and ready against a queue model
    * - ``common_elastic``
      - ``tdm_elastic``: random handshakes with every word checked in order, one word per
        cycle when both sides are willing, and two words held under a stalled output
