@@ -116,6 +116,7 @@ sent. When a PRB breaks, its REs are dropped from the buffer and the PRB leaves 
 The release queue holds, in stream order, complete PRBs and ranges of erased PRBs. A PRB opens
 only when the queue has room for its entry. Tokens go through a four-entry output FIFO, and the
 sequencer issues a token only when the FIFO has room for it and for the token in its read stage.
+The FIFO holds its head token in a register, so the token on ``re_o`` comes straight from flops.
 
 ``inject[0]`` flips bit 0 of the parity of the next channel-buffer write, and ``inject[1]`` that of
 the next RE-buffer write. A pulse in the cycle of a write applies to the write after it. An RE

@@ -77,6 +77,11 @@ module tdm_ingest_rebuf
   logic [REBUF_ADDR_W-1:0] write_ptr;
   logic [REBUF_ADDR_W-1:0] base_ptr;
   logic [REBUF_COUNT_W-1:0] count;
+  logic [REBUF_COUNT_W-1:0] count_base;
+  logic [REBUF_COUNT_W-1:0] count_up;
+  logic [REBUF_COUNT_W-1:0] count_down;
+  logic [REBUF_COUNT_W-1:0] count_kept;
+  logic [REBUF_COUNT_W-1:0] count_stepped;
   logic re_complete;
   logic space;
   logic write_take;
@@ -102,6 +107,7 @@ module tdm_ingest_rebuf
   // Sequencer
   logic entry_started;
   logic [PRB_W-1:0] seq_prb;
+  logic [PRB_W-1:0] entry_prb;
   logic [RE_IDX_W-1:0] seq_re;
   tdm_job_t out_job;
   logic out_open;
@@ -220,6 +226,14 @@ module tdm_ingest_rebuf
     end
   end
 
+  // Next count for each write and read decision. Both decisions arrive late, the read one through the
+  // release queue, so they only pick among sums that start from registers.
+  assign count_base = count - (rewind ? REBUF_COUNT_W'(open_count) : '0);
+  assign count_up = count_base + REBUF_COUNT_W'(1);
+  assign count_down = count_base - REBUF_COUNT_W'(1);
+  assign count_kept = write_take ? count_up : count_base;
+  assign count_stepped = write_take ? count_base : count_down;
+
   // Write side state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -257,8 +271,7 @@ module tdm_ingest_rebuf
         open_count <= open_count + RE_IDX_W'(1);
       end
 
-      count <= count + REBUF_COUNT_W'(write_take) - REBUF_COUNT_W'(read_ptr_step)
-               - (rewind ? REBUF_COUNT_W'(open_count) : '0);
+      count <= read_ptr_step ? count_stepped : count_kept;
     end
   end
 
@@ -322,6 +335,10 @@ module tdm_ingest_rebuf
   // Sequencer
   assign can_issue = !abort && (out_count + OUT_COUNT_W'(read_valid) < OUT_COUNT_W'(OUT_DEPTH));
 
+  // PRB of the entry being issued, ahead of the marker select, so that the step to the next PRB
+  // does not wait for the late marker decision
+  assign entry_prb = entry_started ? seq_prb : head.prb;
+
   // Closing token still owed by the current cleanup step
   always_comb begin
     case (cleanup_step)
@@ -345,7 +362,7 @@ module tdm_ingest_rebuf
 
     issue_token = '0;
     issue_token.job = head.job;
-    issue_token.prb = entry_started ? seq_prb : head.prb;
+    issue_token.prb = entry_prb;
     issue_token.re_idx = seq_re;
     issue_token.first_of_prb = (seq_re == '0);
     issue_token.last_of_prb = (seq_re == head.re_last);
@@ -434,11 +451,11 @@ module tdm_ingest_rebuf
           seq_re <= '0;
         end else if (seq_re == head.re_last) begin
           entry_started <= 1'b1;
-          seq_prb <= issue_token.prb + PRB_W'(1);
+          seq_prb <= entry_prb + PRB_W'(1);
           seq_re <= '0;
         end else begin
           entry_started <= 1'b1;
-          seq_prb <= issue_token.prb;
+          seq_prb <= entry_prb;
           seq_re <= seq_re + RE_IDX_W'(1);
         end
       end
@@ -552,9 +569,11 @@ module tdm_ingest_rebuf
   assign parity_error = read_valid && read_perr;
   assign parity_info  = {read_token.job.tag, read_token.prb};
 
+  // Output word straight from a register, away from the read select of the FIFO
   tdm_fifo #(
       .T(tdm_re_t),
-      .DEPTH(OUT_DEPTH)
+      .DEPTH(OUT_DEPTH),
+      .HEAD_REGISTER(1'b1)
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
