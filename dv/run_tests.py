@@ -289,7 +289,8 @@ def main():
             for case in failed:
                 print(f"    {case.name}: {case.message}", flush=True)
             if failed:
-                print(f"    log: {outcome.log.relative_to(ROOT)}", flush=True)
+                shown = outcome.log.relative_to(ROOT) if outcome.log.is_relative_to(ROOT) else outcome.log
+                print(f"    log: {shown}", flush=True)
 
     # Sort known failures from new ones
     passed = failed = skipped = 0
