@@ -1232,6 +1232,69 @@ after layout, past the 40,000 of a block laid out whole. ``search_count`` did no
 out again. The changes of ``tdm_lll`` and ``tdm_lll_writer`` in the recovery from two consecutive hits lie
 outside every LLL instance.
 
+The output FIFO of the RE buffer in ``tdm_ingest`` now holds its head token in a register, and the count
+of the RE buffer takes the late read decision only at its last select. ``ingest`` was laid out again from
+the RTL of commit ``aed348d`` by ``make pnr-ingest PNR_CORES=3`` on a shared machine and read by
+``make pnr-report``. It met every goal at its first attempt:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Area (um2)
+     - Util. (%)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Time (s)
+   * - ``ingest`` at ``aed348d``
+     - 37,041
+     - 9,265.4
+     - 32.0
+     - 78.5
+     - 70.9
+     - 568.4
+     - 24.3
+     - 0
+     - 0
+     - proved
+     - 74
+
+Synthesis gives 31,096 cells, 1,491 more than at ``78aa59d``, of which 367 are the bits of the head
+register. The same target run on the RTL of ``84e00f6``, whose ``tdm_ingest`` is that of ``78aa59d``, gives
+exactly the figures of ``78aa59d``, so the differences come from the RTL alone. The worst setup path at WC
+still runs from the input ``job_data`` to the output ``event_info``. In synthesis of the unit
+(``make synth SYNTH_RUNS=ingest``), the worst path into the buffer count started at the release queue head
+``q_head`` with 83.2 ps to spare at ``78aa59d``. It now starts at the RE input register, with 99.1 ps.
+
+The register paths below were timed by hand on both routed layouts at WC, with the extracted parasitics and
+the clock tree. No make target runs this timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Path
+     - ``78aa59d`` (ps)
+     - ``aed348d`` (ps)
+   * - worst between two registers of ``u_rebuf``
+     - 307.9 (``q_head`` to ``closed``)
+     - 464.7 (``q_head`` to ``out_job``)
+   * - worst between two registers of the unit
+     - 82.8 (inside ``u_ch_in``)
+     - 176.5 (inside ``u_ch_frame``)
+   * - from ``u_rebuf.u_out`` to the output ``re_data``, against its budget of 333 ps
+     - 343.3 (from ``read_ptr`` through the read select)
+     - 886.8 (from the head register)
+
+The netlist of this layout was run by ``make pnr-gate-ingest``. Both cases of ``ingest_normal`` pass (124 s),
+and every control output is known on each of the 16 cycles after a reset from unknown values.
+
 Ports of the lanes and rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
