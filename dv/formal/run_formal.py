@@ -33,6 +33,9 @@ PROOFS = [
     Proof("fifo_depth1", "tdm_fifo.sby", "depth1"),
     Proof("fifo_depth4_registered", "tdm_fifo.sby", "depth4_registered"),
     Proof("fifo_depth3_registered", "tdm_fifo.sby", "depth3_registered"),
+    Proof("fifo_depth4_head", "tdm_fifo.sby", "depth4_head"),
+    Proof("fifo_depth3_head", "tdm_fifo.sby", "depth3_head"),
+    Proof("fifo_depth1_head", "tdm_fifo.sby", "depth1_head"),
     Proof("elastic", "tdm_elastic.sby"),
     Proof("out", "tdm_out.sby", "order"),
     Proof("out_reach", "tdm_out.sby", "reach"),
@@ -164,7 +167,8 @@ def main():
 
     print()
     for proof, log in failed:
-        print(f"failed: {proof.name}, see {log.relative_to(ROOT)}")
+        shown = log.relative_to(ROOT) if log.is_relative_to(ROOT) else log
+        print(f"failed: {proof.name}, see {shown}")
     print(f"{len(proofs) - len(failed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
