@@ -71,8 +71,9 @@ Running the tests
 -----------------
 
 The tests are registered in ``dv/top/tests.toml``. You run them with
-``make test TESTS='top_*'``. Each one takes under two minutes, and the whole set runs in a few
-minutes on 8 cores. Every test uses a fixed seed and logs each job, each record and its
+``make test TESTS='top_*'``. Most take under two minutes, ``top_ports_abort_flags_sweep`` and
+``top_ports_event_collision`` about three and a half, and the whole set runs in a few minutes on
+8 cores. Every test uses a fixed seed and logs each job, each record and its
 figures as it runs.
 
 The throughput target runs outside CI, because a full carrier takes 20 to 40 minutes of
