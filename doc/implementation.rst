@@ -93,7 +93,7 @@ and no case analysis.
 Results
 -------
 
-The current figures are those of the run at commit ``314c86a`` in the section "Run at commit 314c86a"
+The current figures are those of the run at commit ``3ac6c31`` in the section "Run at commit 3ac6c31"
 below. The earlier runs are kept because the failing paths are analysed on them.
 
 The figures below were measured by ``make synth`` on ``tdm_top`` at commit ``a386e0f``, after every
@@ -1070,6 +1070,153 @@ of tdm_ingest into the meta ring of the search front end (-221.2 ps), the rotati
 search stage (``b`` to ``centre_low``, -212.3 ps, and ``sym_q`` to ``part_high``, 120 endpoints,
 -198.7 ps) and the ``W`` products of the LLL size reduction (``col_w_re`` to ``mp_rr_high``, -192.7 ps).
 
+Run at commit 3ac6c31
+~~~~~~~~~~~~~~~~~~~~~
+
+The current figures were measured by ``make synth SYNTH_THREADS=4`` at commit ``3ac6c31``, whose RTL is
+that of the current head. Against ``314c86a`` it registers the event reports of tdm_search and decides on
+the registered reports, holds each RE token that the search front end takes for one cycle before its
+fields, its kept PRB flags and its tightened radius enter the meta ring, drives the RE stream of
+tdm_ingest from the head register of its output FIFO, and builds the RE buffer count so that the read
+decision only selects among precomputed sums. The run took 7 minutes on a shared machine, and the
+results report gives 1,004 s of processor time and a peak of 10,075 MB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 16 20 16
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Worst setup slack (ps)
+     - Levels on the worst path
+   * - ``tdm_ctl``
+     - 27,008
+     - 3,778.3
+     - 82.8
+     - 24
+   * - ``tdm_ingest``
+     - 30,958
+     - 8,697.9
+     - 29.4
+     - 16
+   * - ``tdm_qr``
+     - 284,582
+     - 39,599.3
+     - -110.9
+     - 22
+   * - ``tdm_lll``
+     - 339,220
+     - 46,487.3
+     - -208.9
+     - 28
+   * - ``tdm_state_buf``
+     - 3,196
+     - 3,824.2
+     - 306.5
+     - 21
+   * - ``tdm_search``
+     - 1,932,839
+     - 378,987.5
+     - -252.8
+     - 27
+   * - ``tdm_llr``
+     - 497,450
+     - 72,388.8
+     - -140.3
+     - 26
+   * - ``tdm_out``
+     - 7,455
+     - 1,133.9
+     - 268.3
+     - 24
+   * - ``tdm_top``
+     - 3,122,786
+     - 554,905.1
+     - -252.8
+     - 27
+
+tdm_ctl and tdm_ingest meet the clock again, with 82.8 ps and 29.4 ps. No path runs from tdm_ingest through
+the front end of tdm_search into tdm_ctl or into the meta ring, and no path from the RE buffer of
+tdm_ingest is among the 2,000 worst endpoints. A timing report of the same netlist run by hand, outside
+the make targets, lists the 400 worst paths from tdm_ingest into tdm_search: none fails, and the worst of
+them ends in the backlog count of the front end with 11.0 ps to spare. Four of the eight units miss: tdm_search -252.8 ps, tdm_lll -208.9 ps, tdm_llr -140.3 ps and
+tdm_qr -110.9 ps. Their worst paths lie in RTL that did not change since ``314c86a``. The layout estimate
+of synthesis meets the clock with 26.1 ps.
+
+The worst setup slack of the whole design is -252.8 ps, against -221.2 ps at ``314c86a``, in the centre
+products of a search stage (``sym_q`` to ``part_high``, 57 endpoints), where that group had -198.7 ps at
+``314c86a``. Synthesis draws its cells anew on every change of the RTL text, and the same search stages
+gave -233.2 ps after the registering of the event reports alone (``84e00f6``) and -169.1 ps with the RE
+buffer change of ``aed348d`` merged onto that, before the reports were decided on registered inputs. The worst path of tdm_ingest moved
+between runs in the same way, from -1.9 ps (input buffer ``u_re_in``) to -65.4 ps (channel framing into
+``u_chbuf``) to 29.4 ps, so a slack within about 100 ps of zero on a unit that is not among the worst of
+the design is not settled by one run.
+
+The whole design has 656,896 registers and a total negative slack of -894,716 ps. The synthesis lint found
+no latch, no combinational loop and no undriven or multiply driven net, and the netlist holds no latch
+cell. The log reports 78,180 register bits replaced by constants, 13 more than at ``314c86a``.
+
+The table below gives the worst static path of each unit and its slack if each cell that drives 12 or more
+loads took 60 ps, as in the section "Failing paths".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 30 10 16
+
+   * - Unit
+     - From
+     - To
+     - Slack (ps)
+     - Buffered (ps)
+   * - ``tdm_ctl``
+     - ``u_log.held_hit``
+     - ``u_log.entry``
+     - 82.8
+     - 207.2
+   * - ``tdm_ingest``
+     - ``u_rebuf.q_head``
+     - ``u_rebuf.q_count``
+     - 29.4
+     - 389.0
+   * - ``tdm_qr``
+     - ``u_root`` ``square``
+     - ``u_root`` ``weighted_part``
+     - -110.9
+     - 230.4
+   * - ``tdm_lll``
+     - ``u_core.u_sr`` lane ``col_w_im``
+     - ``u_core.u_sr`` lane ``mp_ri_high``
+     - -208.9
+     - 98.3
+   * - ``tdm_state_buf``
+     - ``u_search.u_fe.u_loader.segment``
+     - ``copy_word``
+     - 306.5
+     - 312.8
+   * - ``tdm_search``
+     - stage centre ``sym_q``
+     - stage centre ``part_high``
+     - -252.8
+     - 79.5
+   * - ``tdm_llr``
+     - ``u_metric`` lane 0 ``u_sum.e_14``
+     - ``u_sum.cross_15``
+     - -140.3
+     - 117.1
+   * - ``tdm_out``
+     - ``tally``
+     - ``tally``
+     - 268.3
+     - 268.3
+
+The 2,000 worst endpoints all fail, down to -90.7 ps: 1,759 in tdm_search, 233 in tdm_lll, 6 in tdm_qr and
+2 in tdm_llr. The largest failing groups are the sort and merge networks of the search stages
+(``u_select``, 1,481 endpoints, down to -217.3 ps), the centre products of the search stages (``sym_q`` to
+``part_high``, -252.8 ps), the size reduction and rotation lanes of tdm_lll (``col_w_im`` to ``mp_ri_high``,
+-208.9 ps, and ``gc``, ``ga_re`` and ``ga_im`` to ``rp_high`` and ``rp_low``, down to -197.6 ps) and the
+rotation lanes of the search front end (``y_1`` to ``part_2``, -203.3 ps).
+
 Reading the figures
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1733,6 +1880,57 @@ equal those of the RTL build and of the netlist of ``8c643d9``.
 
 The same paths as at ``8c643d9`` stay unexercised at gate level: a recompute, a repaired state header, a
 flush of tdm_lll and the loader rule for a repaired PRB of an erased channel entry.
+
+Netlist runs at commit 3ac6c31
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The netlist of the run at ``3ac6c31`` (section "Run at commit 3ac6c31") was taken by every case of the
+plain testbench and by the reset check at commit ``8d195ea``, which changes only tests and documents
+against ``3ac6c31``, one case at a time beside other runs. Every case passes, and the cycle counts equal
+those of the netlist of ``314c86a``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 12 22 12
+
+   * - Run
+     - Result
+     - Cycles
+     - Build, wall time, speed
+     - Peak memory
+   * - ``make gate-top-sv``
+     - passes, 1,296 of 1,296 beats
+     - 4,562
+     - 12 s, 116 s, 43.9 cycles a second
+     - 6,103 MB
+   * - ``make gate-top-sv GATE_TOP_CASE=layers``
+     - passes, 864 of 864 beats
+     - 6,706
+     - 34 s, 319 s, 23.5 cycles a second
+     - 6,143 MB
+   * - ``make gate-top-sv GATE_TOP_CASE=skip``
+     - passes, 1,728 of 1,728 beats
+     - 6,942
+     - 35 s, 239 s, 34.0 cycles a second
+     - 6,066 MB
+   * - ``make gate-top-sv GATE_TOP_CASE=abort``
+     - passes, 432 of 432 beats
+     - 3,879
+     - 12 s, 88 s, 51.0 cycles a second
+     - 6,131 MB
+   * - ``make gate-top-sv GATE_TOP_CASE=framing``
+     - passes, 720 of 720 beats
+     - 5,074
+     - 10 s, 104 s, 54.0 cycles a second
+     - 6,123 MB
+   * - ``make gate-top-reset``
+     - passes. No control output is unknown on any of the 64 cycles, ``ID`` reads ``0x54444D01`` and
+       ``STATUS`` reads ``0x00000001``
+     - 64 after 8 of reset, then two reads
+     - 26 s in all
+     - 4,113 MB
+
+The RTL of the search pipeline did not change, so its netlist of ``314c86a`` (below) stands.
 
 Netlist runs at commit 314c86a
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

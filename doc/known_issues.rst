@@ -41,20 +41,25 @@ Missed targets and missing features
 -----------------------------------
 
 * Clock: static timing before layout misses 600 MHz at the ASAP7 slow corner in every
-  ``make synth`` run of the whole design. At commit ``314c86a``, whose RTL is that of the current
-  head, the worst setup slack is -221.2 ps (also -221.2 ps at ``ea7ae26``, on another path), on a
-  path from the RE buffer read pointer of tdm_ingest (``u_rebuf.u_out.read_ptr``) through the
-  front end of tdm_search into its meta ring. Six of the eight units miss: tdm_search -221.2 ps,
-  tdm_lll -215.3 ps, tdm_qr -175.0 ps, tdm_ctl -109.8 ps, tdm_llr -101.3 ps and tdm_ingest
-  -16.3 ps. tdm_ctl misses on a path from the same read pointer through the search front end
-  into its error log, and tdm_ingest inside its RE buffer. Only tdm_state_buf and tdm_out meet
-  the clock. The paths into tdm_ctl and the meta ring are new at ``314c86a``: the watchdog event
-  of tdm_search now depends on the front-end events of the same cycle, and the kept PRB flags of
-  the front end add a compare of each RE's name. Registering the event outputs of tdm_search and
-  taking the compare from a registered copy of the RE's name would take both off the path. With every cell of 12 or more loads taken as 60 ps, the worst path of every unit
-  meets the clock, that of tdm_lll with the least to spare (23.2 ps). The layout estimate of
-  synthesis meets the clock with 6.8 ps, where it missed by 7.7 ps at ``ea7ae26``. The
-  implementation document gives the per-unit figures and the failing groups.
+  ``make synth`` run of the whole design. At commit ``3ac6c31``, whose RTL is that of the current
+  head, the worst setup slack is -252.8 ps, in the centre products of a search stage (``sym_q`` to
+  ``part_high``). Four of the eight units miss: tdm_search -252.8 ps, tdm_lll -208.9 ps, tdm_llr
+  -140.3 ps and tdm_qr -110.9 ps. tdm_ctl (82.8 ps), tdm_ingest (29.4 ps), tdm_state_buf and
+  tdm_out meet the clock. The worst paths of the four that miss lie in RTL that did not change
+  since ``314c86a``, where the worst slack was -221.2 ps. Synthesis draws its cells anew on every
+  change of the RTL text, and the slack of the same search stages moved between -169.1 ps and
+  -252.8 ps over the runs at ``84e00f6``, at ``aed348d`` merged onto it and at ``3ac6c31``, so the
+  worst figure of one run is not comparable with that of another to within about 80 ps. With
+  every cell of 12 or more loads taken as 60 ps, the
+  worst path of every unit meets the clock, that of tdm_search with the least to spare (79.5 ps). The
+  layout estimate of synthesis meets the clock with 26.1 ps. The implementation document gives the
+  per-unit figures and the failing groups.
+* Clock of tdm_ingest: its paths are not among the worst of the design, so synthesis does not
+  press on them, and their slack moves by up to 100 ps between runs. Its worst path was -1.9 ps
+  (input buffer ``u_re_in`` through the RE framing to the enables of the buffer) and -65.4 ps
+  (channel input buffer through the channel framing into ``u_chbuf``) in the two runs
+  before the one at ``3ac6c31``, where it meets with 29.4 ps. A later change of any RTL can make
+  it miss again.
 * Clock, units synthesized alone: the later changes of tdm_qr, tdm_llr, tdm_out, tdm_ingest,
   tdm_lll and tdm_search were measured by synthesis of each unit through its testbench top
   (``make synth SYNTH_RUNS=qr``, ``SYNTH_RUNS=llr``, ``SYNTH_RUNS='out ingest'``,
@@ -101,19 +106,20 @@ Missed targets and missing features
   RTL changed, with ``make pnr-<unit> PNR_CORES=2``: ``qr_column_row``, ``qr_noise`` and
   ``qr_scale`` from the RTL of ``334c36e``, ``llr_error`` and ``llr_sum`` from that of
   ``6497fc9``, ``search_expand``, ``search_centre``, ``lll_sr_lane``, ``lll_rot_lane``, ``lll_sr``
-  and ``lll_rot`` from that of ``9537bb6``, and ``out``, ``ctl`` and ``ingest`` at ``78aa59d``.
+  and ``lll_rot`` from that of ``9537bb6``, ``out`` and ``ctl`` at ``78aa59d``, and ``ingest``
+  from the RTL of ``aed348d``.
   ``qr_column_tree`` and ``qr_load`` were laid out from the RTL of ``334c36e``, ``llr_metric`` at
   ``7eeb6b7``, and ``search_rotate``, ``llr_soft``, ``llr_bank``, ``search_select`` and
   ``search_gather`` each at the commit that added or changed its instance. The other 8 instances
-  stay at ``981ae34``. ``make pnr-gate-out``, ``make pnr-gate-ctl`` and ``make pnr-gate-ingest``
-  pass on the netlists of ``78aa59d`` (9 cases of ``test_out``, 14 of ``test_ctl``, both cases of
-  ``ingest_normal``, and the reset check of each).
+  stay at ``981ae34``. ``make pnr-gate-out`` and ``make pnr-gate-ctl`` pass on the netlists of
+  ``78aa59d`` (9 cases of ``test_out`` and 14 of ``test_ctl``), and ``make pnr-gate-ingest`` on
+  that of the RTL of ``aed348d`` (both cases of ``ingest_normal``), each with its reset check.
 * Layout of ``search_gather``: it meets hold only with a cap of 100 % on the buffers of hold
   repair (``PNR_HOLD_BUFFERS_search_gather``), which adds 14,856 hold buffers, because its 4,233
   inputs are timed with a minimum input delay of 33 ps against a clock latency of about 180 ps.
   Inside ``tdm_search_stage`` these inputs come from registers on the same clock tree. A lower
   cap (about 60 %) would probably also close, and was not run.
-* Gate level: the whole-design netlist of ``314c86a`` passes the five cases of the plain
+* Gate level: the whole-design netlist of ``3ac6c31`` passes the five cases of the plain
   testbench of ``make gate-top-sv`` (``short``, ``layers``, ``skip``, ``abort`` and ``framing``),
   and every LLR, record, event count and log entry that the cases check matches the model. It
   also passes ``make gate-top-reset``. The error cases reach a queued job skipped on both streams,
@@ -179,8 +185,8 @@ Weaknesses found by review or probes
   (``search_fe.test_ended_job``). No test reaches the request at once for a repaired header of
   an ended job or the pop that follows it, and ``make coverage`` at ``47160f0`` lists those
   lines of the search loader as not covered.
-* The synthesis log of ``make synth`` at ``314c86a`` reports 78,167 register bits replaced by
-  constants, as at ``ea7ae26`` (88,568 at ``81f3333``), each a register that no reset sets and that synthesis took
+* The synthesis log of ``make synth`` at ``3ac6c31`` reports 78,180 register bits replaced by
+  constants (78,167 at ``314c86a`` and ``ea7ae26``, 88,568 at ``81f3333``), each a register that no reset sets and that synthesis took
   to power up with its constant value. The registers were not listed or checked one by one. The
   five netlist cases and the reset check of that netlist pass.
 * The ingest bench returns channel entries at once or only after each PRB's REs have left,

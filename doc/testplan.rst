@@ -533,7 +533,8 @@ rules, it gave 5.785 cycles per vector, 664.8 preprocessing cycles per PRB (tdm_
 no tightened RE, with all 39,312 REs bit-exact. At commit ``d7785c4``, after the header names
 were checked against the oldest live channel entry and a skipped job was started at once, it
 gave the same figures, and so it did at commit ``7b4774d``, after the abort was defined by port
-transfers and the watchdog reports were named by their stage.
+transfers and the watchdog reports were named by their stage, and at commit ``8d195ea``, after the
+search reports were registered and the RE stream of tdm_ingest was driven from a register.
 
 The busy counters count only the cycles in which a unit computes or writes its result, as
 the interface document defines them. An earlier count that included the cycles in which a

@@ -43,9 +43,9 @@ known-issues list gives every miss with its reason.
 
 | target | figure | limit | measured by | commit |
 |---|---|---|---|---|
-| cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB with delta 0.75, swap cap 255, `M` 8, `C` 4.0, LLL and adaptive expansion on, channels and noise as in the model document's section "Stimulus", both input streams sending without pauses (the channel stream free to run ahead of the RE stream as far as the buffers allow) and the output never stalled. The figure holds under these conditions only, because a delta up to 0.99 takes more cycles and an upstream that sends each PRB's channel only after the REs of the PRB before it gets a lower rate | 5.785, all 39,312 REs bit-exact | at most 6.0 | `make throughput` | `7b4774d` |
-| preprocessing cycles per PRB, same run | 664.8 | at most 800 | `make throughput` | `7b4774d` |
-| tightened REs, same run | 0 | 0 | `make throughput` | `7b4774d` |
+| cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB with delta 0.75, swap cap 255, `M` 8, `C` 4.0, LLL and adaptive expansion on, channels and noise as in the model document's section "Stimulus", both input streams sending without pauses (the channel stream free to run ahead of the RE stream as far as the buffers allow) and the output never stalled. The figure holds under these conditions only, because a delta up to 0.99 takes more cycles and an upstream that sends each PRB's channel only after the REs of the PRB before it gets a lower rate | 5.785, all 39,312 REs bit-exact | at most 6.0 | `make throughput` | `8d195ea` |
+| preprocessing cycles per PRB, same run | 664.8 | at most 800 | `make throughput` | `8d195ea` |
+| tightened REs, same run | 0 | 0 | `make throughput` | `8d195ea` |
 | RTL LLRs against the bit-true model | bit-exact on every test | bit-exact | `make test` | `314c86a` |
 | hard-decision BER against QRM-MLD, 48,000 vectors per point | no point missed. Neither detector erred at any of the six points, so no ratio is resolved (BER of both below 7.8e-6 to 1.3e-6) | 1.5x at 4x4, 4x at 8x8 | `make accuracy` | `b4b1241` |
 | the two ill-conditioned 8x8 64QAM draws that missed before | bit-exact, and every hard decision equal to the floating-point detector | equal | `make test` (`top_accuracy_draws`) | `b8a0f00` |
@@ -60,13 +60,13 @@ known-issues list gives every miss with its reason.
 | line and branch coverage of the RTL | 98.4 % and 98.4 %, every cover point hit, every test but the listed one passing under Verilator (56 minutes of simulation with 1 large compile at a time, beside other runs) | 90 % | `make coverage` | `314c86a` |
 | mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved equivalent, none waived) | 30, at most 2 waived | `make mutants` | `314c86a` |
 | formal proofs | 15 of 15 pass: 11 unbounded proofs, 2 bounded proofs and 2 cover runs. The two order proofs of the search stage run by induction since `597b81c` | every proof passes | `make formal` | `314c86a` |
-| clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -221.2 ps by static timing (tdm_search, tdm_lll, tdm_qr, tdm_ctl, tdm_llr and tdm_ingest miss), met with 6.8 ps by the layout estimate of synthesis | 1.667 ns | `make synth` | `314c86a` |
-| layout of the 30 unit, sub-unit, lane, row and part instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 22.2 ps and worst hold slack 11.8 ps (both `qr_column_tree`), every routed netlist proved equal to its RTL. 8 instances at `981ae34` (layout script of `9de89fd`). `qr_column_row`, `qr_column_tree`, `qr_load`, `qr_noise` and `qr_scale` from the RTL of `334c36e`, `llr_error` and `llr_sum` from that of `6497fc9`, `llr_metric` at `7eeb6b7`, `out`, `ctl` and `ingest` at `78aa59d`, `search_expand`, `search_centre`, `lll_sr_lane`, `lll_rot_lane`, `lll_sr` and `lll_rot` from that of `9537bb6`, `search_rotate` at `3eaca7a`, `llr_soft` at `79e3546`, `llr_bank` at `c6c9b87`, `search_select` at `16589d1` and `search_gather` at `46993a5` | no negative slack, 0, 0, proved | `make pnr-<unit>` for each instance, then `make pnr-report` | as listed |
-| synthesized unit netlists of `tdm_out`, `tdm_ctl`, `tdm_ingest`, `tdm_state_buf`: unit test, and reset from unknown values | pass: 9, 14, 2 and 5 cases, every control output known after reset | pass | `make pnr-gate-out`, `make pnr-gate-ctl`, `make pnr-gate-ingest`, and `make pnr-gate` for `tdm_state_buf` | `78aa59d`, and `981ae34` for `tdm_state_buf` |
+| clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -252.8 ps by static timing (tdm_search, tdm_lll, tdm_llr and tdm_qr miss, tdm_ctl and tdm_ingest meet), met with 26.1 ps by the layout estimate of synthesis | 1.667 ns | `make synth` | `3ac6c31` |
+| layout of the 30 unit, sub-unit, lane, row and part instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 22.2 ps and worst hold slack 11.8 ps (both `qr_column_tree`), every routed netlist proved equal to its RTL. 8 instances at `981ae34` (layout script of `9de89fd`). `qr_column_row`, `qr_column_tree`, `qr_load`, `qr_noise` and `qr_scale` from the RTL of `334c36e`, `llr_error` and `llr_sum` from that of `6497fc9`, `llr_metric` at `7eeb6b7`, `out` and `ctl` at `78aa59d`, `ingest` from the RTL of `aed348d`, `search_expand`, `search_centre`, `lll_sr_lane`, `lll_rot_lane`, `lll_sr` and `lll_rot` from that of `9537bb6`, `search_rotate` at `3eaca7a`, `llr_soft` at `79e3546`, `llr_bank` at `c6c9b87`, `search_select` at `16589d1` and `search_gather` at `46993a5` | no negative slack, 0, 0, proved | `make pnr-<unit>` for each instance, then `make pnr-report` | as listed |
+| synthesized unit netlists of `tdm_out`, `tdm_ctl`, `tdm_ingest`, `tdm_state_buf`: unit test, and reset from unknown values | pass: 9, 14, 2 and 5 cases, every control output known after reset | pass | `make pnr-gate-out`, `make pnr-gate-ctl`, `make pnr-gate-ingest`, and `make pnr-gate` for `tdm_state_buf` | `78aa59d`, the RTL of `aed348d` for `tdm_ingest`, and `981ae34` for `tdm_state_buf` |
 | synthesized unit netlists of `tdm_qr`, `tdm_lll`, `tdm_llr` and the search pipeline: a subset of each unit test | pass. The `tdm_llr` netlist of the RTL of `8c643d9`, before the split of its error rows, passes 8 of its 14 cases, and the other 6 were not run (`make gate-synth-llr`, `make gate-llr`). The search pipeline netlist of the RTL of `314c86a` passes the 3 cases of its subset (`make gate-synth-search_pipe`, `make gate-search_pipe`, at `6328e36`) | pass | `make gate-units` | `e5ede73` (RTL of `0ef57ba`) |
-| whole-design netlist: reset from unknown values | every control output known, `ID` and `STATUS` read correctly | pass | `make gate-top-reset` | `314c86a` |
-| whole-design netlist: short top-level test against the model, plain testbench | pass: 4,562 cycles, all 1,296 LLR beats, the completion record and the idle status equal to the model, 109 s (27 s build) at 55.6 cycles a second, 6.1 GB. The case of 2, 5 and 8 layers passes too (6,706 cycles, 864 beats, 188 s, 6.1 GB) | pass within 2 hours | `make gate-top-sv` (default and `GATE_TOP_CASE=layers`) | `314c86a` |
-| whole-design netlist: a queued job of 10 PRBs skipped on both streams, an abort through `CONTROL`, framing errors on both streams, each followed by a clean job | pass: every LLR beat, record, event count and log entry checked equals the model. 6,942, 3,879 and 5,074 cycles, 1,728, 432 and 720 beats, 208, 139 and 159 s, at most 6.3 GB | pass | `make gate-top-sv GATE_TOP_CASE=skip`, `abort`, `framing` | `314c86a` |
+| whole-design netlist: reset from unknown values | every control output known, `ID` and `STATUS` read correctly | pass | `make gate-top-reset` | `3ac6c31` |
+| whole-design netlist: short top-level test against the model, plain testbench | pass: 4,562 cycles, all 1,296 LLR beats, the completion record and the idle status equal to the model, 116 s (12 s build) at 43.9 cycles a second, 6.1 GB, beside other runs. The case of 2, 5 and 8 layers passes too (6,706 cycles, 864 beats, 319 s, 6.2 GB) | pass within 2 hours | `make gate-top-sv` (default and `GATE_TOP_CASE=layers`) | `3ac6c31` |
+| whole-design netlist: a queued job of 10 PRBs skipped on both streams, an abort through `CONTROL`, framing errors on both streams, each followed by a clean job | pass: every LLR beat, record, event count and log entry checked equals the model. 6,942, 3,879 and 5,074 cycles, 1,728, 432 and 720 beats, 239, 88 and 104 s, at most 6.2 GB | pass | `make gate-top-sv GATE_TOP_CASE=skip`, `abort`, `framing` | `3ac6c31` |
 | whole-design netlist: the same test through cocotb | not completed: the simulator needs 19.6 GB to build the netlist with cocotb access | pass within 2 hours | `make gate-top` | `f0ed718` |
 
 The design is laid out unit by unit, because at 3 million cells it is far past the 40,000 cells
@@ -90,8 +90,8 @@ commit it was laid out from and the logic that follows each unregistered output.
 Release 1.0 is not marked. Every feature is built and tested at the top level, no data
 corruption or hang is known, and the whole-design netlist passes a top-level test and three error
 cases against the model. The release is held back by the clock, because static timing of the whole
-design before layout still fails paths in tdm_search, tdm_lll, tdm_qr, tdm_ctl, tdm_llr and
-tdm_ingest at `314c86a` (the laid-out instances meet it). It is also held back by the recovery from parity hits on two
+design before layout still fails paths in tdm_search, tdm_lll, tdm_llr and tdm_qr at `3ac6c31`
+(the laid-out instances meet it). It is also held back by the recovery from parity hits on two
 consecutive state entries, which adds 2,369 cycles against 2,000 when both PRBs need long
 recomputes (1,853 in `top_parity_two_entries`). Misses and open items are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
