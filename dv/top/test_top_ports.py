@@ -309,6 +309,7 @@ async def test_abort_flags_sweep(dut):
         name = f"abort after {count} REs" if offset is None else f"abort at cycle {offset}"
         aborted = JobStim(job=job.with_(tag=2 * index), prbs=stim.prbs)
         job_expect, cycles, written = await abort_after(env, name, aborted, out_log, count, offset)
+        report_recovery(env, f"sweep {name}", cycles)
         cut, kept = check_prb_flags(env, name, job_expect, leaving)
         reached = flagged_prbs(job_expect, leaving)
         points.append((written, max(reached, default=-1)))
