@@ -268,6 +268,12 @@ gave 4,715 of 4,793 lines (98.4%) and 5,574 of 5,665 branches (98.4%), with ever
 runs shared the machine, so the runner allowed 1 large compile at a time, and the simulation took 56
 minutes.
 
+``make coverage`` in a run of the continuous-integration script from a clean clone at commit ``8d195ea``,
+over 123 registered simulator tests of which 122 added their data (the listed failing test adds none),
+gave 4,745 of 4,823 lines (98.4%) and 5,615 of 5,706 branches (98.4%), with every cover point hit. The
+runner allowed 2 large compiles at a time, other runs shared the machine, and the simulation took 33
+minutes. The whole script took 51 minutes.
+
 ``make coverage`` in the continuous-integration run at commit ``b8a0f00``, over 100 registered
 simulator tests of which 99 added their data (the listed failing test adds none), gave 4,579 of
 4,644 lines (98.6%) and 5,392 of 5,469 branches (98.6%), with every cover point hit. Its

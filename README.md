@@ -57,7 +57,7 @@ known-issues list gives every miss with its reason.
 | recovery after a repaired state header, recomputed | idle 1,866 cycles after the parity event, 521 to 609 cycles added | 2,000 | `make test` (`top_header_mixed`, `top_header_copy_job`, `top_header_traffic_behind`) | `8d195ea` |
 | recovery after the channel stream skips a queued job of 8 to 24 PRBs | fewer cycles than the same jobs sent whole (2,484 to 6,978 fewer), and 713 cycles from an abort during the skip to idle | 2,000 | `make test` (`top_framing_ch_skipped_job*`, `top_framing_skipped_job_both`) | `8d195ea` |
 | recovery after parity hits on two consecutive state entries, counted together | 1,853 cycles added, and 2,369 with two long recomputes, missed | 2,000 | `make test` (`top_parity_two_entries`, `top_parity_two_entries_heavy`) | `8d195ea` |
-| line and branch coverage of the RTL | 98.4 % and 98.4 %, every cover point hit, every test but the listed one passing under Verilator (56 minutes of simulation with 1 large compile at a time, beside other runs) | 90 % | `make coverage` | `314c86a` |
+| line and branch coverage of the RTL | 98.4 % and 98.4 %, every cover point hit, every test but the listed one passing under Verilator (33 minutes of simulation with 2 large compiles at a time, beside other runs) | 90 % | `make coverage` | `8d195ea` |
 | mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved equivalent, none waived) | 30, at most 2 waived | `make mutants` | `8d195ea` |
 | formal proofs | 18 of 18 pass: 14 unbounded proofs, 2 bounded proofs and 2 cover runs. The two order proofs of the search stage run by induction since `597b81c` | every proof passes | `make formal` | `8d195ea` |
 | clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -252.8 ps by static timing (tdm_search, tdm_lll, tdm_llr and tdm_qr miss, tdm_ctl and tdm_ingest meet), met with 26.1 ps by the layout estimate of synthesis | 1.667 ns | `make synth` | `3ac6c31` |
