@@ -110,7 +110,8 @@ Missed targets and missing features
   from the RTL of ``aed348d``.
   ``qr_column_tree`` and ``qr_load`` were laid out from the RTL of ``334c36e``, ``llr_metric`` at
   ``7eeb6b7``, and ``search_rotate``, ``llr_soft``, ``llr_bank``, ``search_select`` and
-  ``search_gather`` each at the commit that added or changed its instance. The other 8 instances
+  ``search_gather`` each at the commit that added or changed its instance, and ``search_gather``
+  once more from the RTL of ``8d195ea`` with the same figures. The other 8 instances
   stay at ``981ae34``. ``make pnr-gate-out`` and ``make pnr-gate-ctl`` pass on the netlists of
   ``78aa59d`` (9 cases of ``test_out`` and 14 of ``test_ctl``), and ``make pnr-gate-ingest`` on
   that of the RTL of ``aed348d`` (both cases of ``ingest_normal``), each with its reset check.

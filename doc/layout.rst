@@ -1295,6 +1295,12 @@ the clock tree. No make target runs this timing.
 The netlist of this layout was run by ``make pnr-gate-ingest``. Both cases of ``ingest_normal`` pass (124 s),
 and every control output is known on each of the 16 cycles after a reset from unknown values.
 
+``search_gather`` holds the one other laid-out ``tdm_fifo``, whose text changed with the new parameter
+while its default mode kept its function. It was laid out again from the RTL of commit ``8d195ea`` by
+``make pnr-search_gather PNR_CORES=6`` and read by ``make pnr-report``, and gave the figures of ``46993a5``
+exactly: 43,636 cells, 244.7 ps and 75.7 ps of setup and hold slack at WC, 733.3 ps and 23.6 ps at BC,
+0 DRC violations, 0 unrouted nets, and its routed netlist proved equal to the RTL (391 s).
+
 Ports of the lanes and rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

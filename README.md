@@ -61,7 +61,7 @@ known-issues list gives every miss with its reason.
 | mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved equivalent, none waived) | 30, at most 2 waived | `make mutants` | `8d195ea` |
 | formal proofs | 18 of 18 pass: 14 unbounded proofs, 2 bounded proofs and 2 cover runs. The two order proofs of the search stage run by induction since `597b81c` | every proof passes | `make formal` | `8d195ea` |
 | clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -252.8 ps by static timing (tdm_search, tdm_lll, tdm_llr and tdm_qr miss, tdm_ctl and tdm_ingest meet), met with 26.1 ps by the layout estimate of synthesis | 1.667 ns | `make synth` | `3ac6c31` |
-| layout of the 30 unit, sub-unit, lane, row and part instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 22.2 ps and worst hold slack 11.8 ps (both `qr_column_tree`), every routed netlist proved equal to its RTL. 8 instances at `981ae34` (layout script of `9de89fd`). `qr_column_row`, `qr_column_tree`, `qr_load`, `qr_noise` and `qr_scale` from the RTL of `334c36e`, `llr_error` and `llr_sum` from that of `6497fc9`, `llr_metric` at `7eeb6b7`, `out` and `ctl` at `78aa59d`, `ingest` from the RTL of `aed348d`, `search_expand`, `search_centre`, `lll_sr_lane`, `lll_rot_lane`, `lll_sr` and `lll_rot` from that of `9537bb6`, `search_rotate` at `3eaca7a`, `llr_soft` at `79e3546`, `llr_bank` at `c6c9b87`, `search_select` at `16589d1` and `search_gather` at `46993a5` | no negative slack, 0, 0, proved | `make pnr-<unit>` for each instance, then `make pnr-report` | as listed |
+| layout of the 30 unit, sub-unit, lane, row and part instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 22.2 ps and worst hold slack 11.8 ps (both `qr_column_tree`), every routed netlist proved equal to its RTL. 8 instances at `981ae34` (layout script of `9de89fd`). `qr_column_row`, `qr_column_tree`, `qr_load`, `qr_noise` and `qr_scale` from the RTL of `334c36e`, `llr_error` and `llr_sum` from that of `6497fc9`, `llr_metric` at `7eeb6b7`, `out` and `ctl` at `78aa59d`, `ingest` from the RTL of `aed348d`, `search_expand`, `search_centre`, `lll_sr_lane`, `lll_rot_lane`, `lll_sr` and `lll_rot` from that of `9537bb6`, `search_rotate` at `3eaca7a`, `llr_soft` at `79e3546`, `llr_bank` at `c6c9b87`, `search_select` at `16589d1` and `search_gather` at `46993a5` and again from the RTL of `8d195ea` with the same figures | no negative slack, 0, 0, proved | `make pnr-<unit>` for each instance, then `make pnr-report` | as listed |
 | synthesized unit netlists of `tdm_out`, `tdm_ctl`, `tdm_ingest`, `tdm_state_buf`: unit test, and reset from unknown values | pass: 9, 14, 2 and 5 cases, every control output known after reset | pass | `make pnr-gate-out`, `make pnr-gate-ctl`, `make pnr-gate-ingest`, and `make pnr-gate` for `tdm_state_buf` | `78aa59d`, the RTL of `aed348d` for `tdm_ingest`, and `981ae34` for `tdm_state_buf` |
 | synthesized unit netlists of `tdm_qr`, `tdm_lll`, `tdm_llr` and the search pipeline: a subset of each unit test | pass. The `tdm_llr` netlist of the RTL of `8c643d9`, before the split of its error rows, passes 8 of its 14 cases, and the other 6 were not run (`make gate-synth-llr`, `make gate-llr`). The search pipeline netlist of the RTL of `314c86a` passes the 3 cases of its subset (`make gate-synth-search_pipe`, `make gate-search_pipe`, at `6328e36`) | pass | `make gate-units` | `e5ede73` (RTL of `0ef57ba`) |
 | whole-design netlist: reset from unknown values | every control output known, `ID` and `STATUS` read correctly | pass | `make gate-top-reset` | `3ac6c31` |
