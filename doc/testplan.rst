@@ -451,6 +451,18 @@ Top-level tests
        not held to the limit, because it includes the PRBs behind
      - untrusted and repaired headers with the next PRBs in flight
      - H-1, H-2, H-3
+   * - ``top_header_res_held``
+     - a 2-PRB job whose RE stream stops after PRB 30, with header word 0 of PRB 31's entry
+       flipped in the RAM alone (repaired) or header word 4 flipped in the RAM and in its copy
+       (untrusted). Once every RE of PRB 30 has left and the entry is corrupted, the REs of PRB
+       31 are held back for 1,500 cycles, and ``EVENT_COUNT`` of ``PARITY_STATE`` must read zero
+       throughout, because a header hit is reported only when the front end names the PRB from
+       its first RE. Then either the rest of the RE stream is sent, and PRB 31 must leave
+       recomputed or erased with exactly one state parity event and one log entry naming it and
+       its tag, or an abort is written, and the block must be idle within 2,000 cycles of the
+       write with no state parity event and no log entry. An 8-layer job then runs bit-exact
+     - a header hit whose PRB is named long after the loader reads its entry, or never
+     - H-1, H-3
    * - ``top_parity_full_buffer``, ``top_parity_full_buffer_late``,
        ``top_parity_full_buffer_slow``
      - an 8-PRB 8x8 64QAM job at delta 0.99 and swap cap 255, with the output held until

@@ -7,7 +7,7 @@ from cocotb.types import LogicArray
 import tdm_regs as regs
 import tdm_words as words
 from tdm_model.job import Job
-from tdm_top_env import U_RANK_DEF, CheckError, allow_replays, make_stimulus, setup
+from tdm_top_env import RE_PER_PRB, U_RANK_DEF, CheckError, allow_replays, make_stimulus, setup
 from test_top_errors import RECOVERY_LIMIT, clear_events, read_events, report_recovery
 from test_top_recovery import read_log
 
@@ -505,3 +505,116 @@ async def run_erased_copy(dut, seed, cases):
 @cocotb.test()
 async def test_header_erased_copy(dut):
     await run_erased_copy(dut, 129, erased_copy_cases())
+
+
+# Cycles for which the REs of the corrupted PRB are held back once every RE of the PRB before
+# it has left, polling the state parity count throughout
+HELD_CYCLES = 1500
+HELD_POLL = 50
+
+
+def held_cases():
+    """A repaired and an untrusted header of PRB 31, each named late and each aborted unnamed.
+
+    Each case gives its name, the masks, the outcome and whether the job is aborted while the
+    REs of PRB 31 are held back.
+    """
+    repaired = {0: [1 << FIRST_BIT[0], 0, 0]}
+    untrusted = {4: flip_masks(4, 1)}
+    return [
+        ("repaired header word 0, REs held", repaired, RECOMPUTED, False),
+        ("untrusted header word 4, REs held", untrusted, ERASED, False),
+        ("repaired header word 0, aborted with the REs held", repaired, RECOMPUTED, True),
+        ("untrusted header word 4, aborted with the REs held", untrusted, ERASED, True),
+    ]
+
+
+async def hold_res(env, failures, name, job_expect, corrupted):
+    """Wait until PRB 30 has left and the entry of PRB 31 is corrupted, then hold its REs.
+
+    A header hit is reported only once the front end names the PRB from its first RE, so the
+    state parity count must stay zero throughout the hold.
+    """
+    start = env.cycle
+    while not (corrupted.done() and job_expect.seen >= RE_PER_PRB):
+        if env.cycle - start > HANG_LIMIT:
+            raise CheckError(f"{name}: PRB 30 did not leave or the entry of PRB 31 was not "
+                             f"corrupted within {HANG_LIMIT} cycles")
+        await ClockCycles(env.dut.clk, HELD_POLL)
+    # Raise the corruption's own failure, if any
+    corrupted.result()
+    held = env.cycle
+    counts = []
+    while env.cycle - held < HELD_CYCLES:
+        counts.append(await env.read(regs.event_count(regs.EV_PARITY_STATE)))
+        await ClockCycles(env.dut.clk, HELD_POLL)
+    env.log.info("%s: REs of PRB 31 held for %d cycles, state parity count read %d times, "
+                 "from %d to %d", name, env.cycle - held, len(counts), min(counts), max(counts))
+    if max(counts) != 0:
+        failures.append(f"{name}: state parity count read from {min(counts)} to {max(counts)} "
+                        f"while the REs of the corrupted PRB were held back, expected 0 until "
+                        f"its first RE")
+
+
+@cocotb.test()
+async def test_header_res_held(dut):
+    """Header hits whose PRB is named long after its entry is read, or never."""
+    seed = 130
+    env = await setup(dut, seed, input_gaps=0.0, backpressure=0.0)
+    env.limit_cycles(400000)
+    store = StateStore(dut)
+    failures = []
+    for index, (name, flips, outcome, abort) in enumerate(held_cases()):
+        tag = 10 + index
+        stim = make_stimulus(hit_job(tag, 30), seed, ebn0_db=20.0)
+        target = stim.job.first_prb + 1
+        if outcome == ERASED:
+            stim.prbs[1].erased = True
+        else:
+            stim.prbs[1].recomputed = True
+            allow_replays([stim], 0, 1)
+        dut._log.info("%s: masks %s", name,
+                      {word: [hex(mask) for mask in masks] for word, masks in flips.items()})
+        await clear_events(env)
+        await env.push(stim.job)
+        job_expect = env.expect(stim)
+        corrupted = cocotb.start_soon(corrupt_when_committed(store, tag, target, flips))
+        channel, received = env.job_beats(stim)
+        env.send(stim, channel, received[:1])
+        await hold_res(env, failures, name, job_expect, corrupted)
+
+        if abort:
+            # The PRB is never named, so no event and no log entry may name it
+            job_expect.aborted = True
+            abort_cycle = env.cycle
+            await env.write(regs.CONTROL, regs.CONTROL_ABORT)
+            await env.wait_idle(limit=HANG_LIMIT)
+            from_abort = env.cycle - abort_cycle
+            env.log.info("%s: idle %d cycles after the abort (limit %d)", name, from_abort,
+                         RECOVERY_LIMIT)
+            if from_abort > RECOVERY_LIMIT:
+                failures.append(f"{name}: idle {from_abort} cycles after the abort")
+            await env.check_record(job_expect)
+            want_hits = []
+            want_erased = 0
+        else:
+            env.send_beats(env.re_source, received[1:])
+            await env.wait_idle(limit=HANG_LIMIT)
+            await env.check_record(job_expect)
+            want_hits = [(target, tag)]
+            want_erased = int(outcome == ERASED)
+
+        events = await read_events(env)
+        hits = [entry for entry in await read_log(env) if entry[0] >> regs.EV_PARITY_STATE & 1]
+        dut._log.info("%s: events %s, state parity log entries (events, PRB, tag) %s", name,
+                      events, hits)
+        if [(prb, job_tag) for _, prb, job_tag in hits] != want_hits:
+            failures.append(f"{name}: state parity log entries {hits}, expected "
+                            f"{want_hits or 'none'}")
+        if events[regs.EV_PARITY_STATE] != len(want_hits) \
+                or events[regs.EV_PRB_ERASED] != want_erased:
+            failures.append(f"{name}: PARITY_STATE count {events[regs.EV_PARITY_STATE]} and "
+                            f"PRB_ERASED count {events[regs.EV_PRB_ERASED]}, expected "
+                            f"{len(want_hits)} and {want_erased}")
+
+    await run_traffic_after(env, seed, failures, "checks of late-named headers failed")
