@@ -301,6 +301,21 @@ async def run_traffic_after(env, seed, failures, summary):
         raise CheckError(f"{len(failures)} {summary}: " + "; ".join(failures))
 
 
+async def check_state_hits(env, failures, name, want_hits, erased_prbs):
+    """Check the state parity log entries, as (PRB, tag), and the two event counts."""
+    events = await read_events(env)
+    hits = [entry for entry in await read_log(env) if entry[0] >> regs.EV_PARITY_STATE & 1]
+    env.log.info("%s: events %s, state parity log entries (events, PRB, tag) %s", name, events,
+                 hits)
+    if [(prb, job_tag) for _, prb, job_tag in hits] != want_hits:
+        failures.append(f"{name}: state parity log entries {hits}, expected "
+                        f"{want_hits or 'none'} as (PRB, tag)")
+    if events[regs.EV_PARITY_STATE] != len(want_hits) or events[regs.EV_PRB_ERASED] != erased_prbs:
+        failures.append(f"{name}: PARITY_STATE count {events[regs.EV_PARITY_STATE]} and "
+                        f"PRB_ERASED count {events[regs.EV_PRB_ERASED]}, expected "
+                        f"{len(want_hits)} and {erased_prbs}")
+
+
 async def run_header_cases(dut, seed, cases, prb_count=2):
     env = await setup(dut, seed, input_gaps=0.0, backpressure=0.0)
     env.limit_cycles(400000)
@@ -336,17 +351,7 @@ async def run_header_cases(dut, seed, cases, prb_count=2):
         await env.check_record(job_expect)
 
         # Check the events and the log entry of the hit
-        events = await read_events(env)
-        hits = [entry for entry in await read_log(env) if entry[0] >> regs.EV_PARITY_STATE & 1]
-        dut._log.info("%s: events %s, state parity log entries (events, PRB, tag) %s", name,
-                      events, hits)
-        if [(prb, job_tag) for _, prb, job_tag in hits] != [(target, tag)]:
-            failures.append(f"{name}: state parity log entries {hits}, expected one for PRB "
-                            f"{target} of tag {tag}")
-        if events[regs.EV_PARITY_STATE] != 1 or events[regs.EV_PRB_ERASED] != erased_prbs:
-            failures.append(f"{name}: PARITY_STATE count {events[regs.EV_PARITY_STATE]} and "
-                            f"PRB_ERASED count {events[regs.EV_PRB_ERASED]}, expected 1 and "
-                            f"{erased_prbs}")
+        await check_state_hits(env, failures, name, [(target, tag)], erased_prbs)
 
         # Time the recovery from the hit and against the clean job
         if hit_cycle is None:
@@ -604,17 +609,6 @@ async def test_header_res_held(dut):
             want_hits = [(target, tag)]
             want_erased = int(outcome == ERASED)
 
-        events = await read_events(env)
-        hits = [entry for entry in await read_log(env) if entry[0] >> regs.EV_PARITY_STATE & 1]
-        dut._log.info("%s: events %s, state parity log entries (events, PRB, tag) %s", name,
-                      events, hits)
-        if [(prb, job_tag) for _, prb, job_tag in hits] != want_hits:
-            failures.append(f"{name}: state parity log entries {hits}, expected "
-                            f"{want_hits or 'none'}")
-        if events[regs.EV_PARITY_STATE] != len(want_hits) \
-                or events[regs.EV_PRB_ERASED] != want_erased:
-            failures.append(f"{name}: PARITY_STATE count {events[regs.EV_PARITY_STATE]} and "
-                            f"PRB_ERASED count {events[regs.EV_PRB_ERASED]}, expected "
-                            f"{len(want_hits)} and {want_erased}")
+        await check_state_hits(env, failures, name, want_hits, want_erased)
 
     await run_traffic_after(env, seed, failures, "checks of late-named headers failed")
