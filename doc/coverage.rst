@@ -274,6 +274,12 @@ gave 4,745 of 4,823 lines (98.4%) and 5,615 of 5,706 branches (98.4%), with ever
 runner allowed 2 large compiles at a time, other runs shared the machine, and the simulation took 33
 minutes. The whole script took 51 minutes.
 
+``make coverage`` in a run of the continuous-integration script from a clean clone at commit ``7b71808``,
+over 124 registered simulator tests of which 123 added their data (the listed failing test adds none),
+gave 4,745 of 4,823 lines (98.4%) and 5,616 of 5,706 branches (98.4%), with every cover point hit. The
+runner allowed 2 large compiles at a time, and the simulation took 28 minutes. The whole script took 40
+minutes.
+
 ``make coverage`` in the continuous-integration run at commit ``b8a0f00``, over 100 registered
 simulator tests of which 99 added their data (the listed failing test adds none), gave 4,579 of
 4,644 lines (98.6%) and 5,392 of 5,469 branches (98.6%), with every cover point hit. Its

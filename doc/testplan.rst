@@ -460,7 +460,8 @@ Top-level tests
        its first RE. Then either the rest of the RE stream is sent, and PRB 31 must leave
        recomputed or erased with exactly one state parity event and one log entry naming it and
        its tag, or an abort is written, and the block must be idle within 2,000 cycles of the
-       write with no state parity event and no log entry. An 8-layer job then runs bit-exact
+       write with no state parity event and no log entry (143 cycles for both headers at commit
+       ``7b71808``). An 8-layer job then runs bit-exact
      - a header hit whose PRB is named long after the loader reads its entry, or never
      - H-1, H-3
    * - ``top_parity_full_buffer``, ``top_parity_full_buffer_late``,

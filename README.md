@@ -46,20 +46,20 @@ known-issues list gives every miss with its reason.
 | cycles per vector, 273 PRBs of 8x8 64QAM at 23 dB with delta 0.75, swap cap 255, `M` 8, `C` 4.0, LLL and adaptive expansion on, channels and noise as in the model document's section "Stimulus", both input streams sending without pauses (the channel stream free to run ahead of the RE stream as far as the buffers allow) and the output never stalled. The figure holds under these conditions only, because a delta up to 0.99 takes more cycles and an upstream that sends each PRB's channel only after the REs of the PRB before it gets a lower rate | 5.785, all 39,312 REs bit-exact | at most 6.0 | `make throughput` | `8d195ea` |
 | preprocessing cycles per PRB, same run | 664.8 | at most 800 | `make throughput` | `8d195ea` |
 | tightened REs, same run | 0 | 0 | `make throughput` | `8d195ea` |
-| RTL LLRs against the bit-true model | bit-exact on every test | bit-exact | `make test` | `8d195ea` |
+| RTL LLRs against the bit-true model | bit-exact on every test | bit-exact | `make test` | `7b71808` |
 | hard-decision BER against QRM-MLD, 48,000 vectors per point | no point missed. Neither detector erred at any of the six points, so no ratio is resolved (BER of both below 7.8e-6 to 1.3e-6) | 1.5x at 4x4, 4x at 8x8 | `make accuracy` | `b4b1241` |
 | the two ill-conditioned 8x8 64QAM draws that missed before | bit-exact, and every hard decision equal to the floating-point detector | equal | `make test` (`top_accuracy_draws`) | `b8a0f00` |
-| recovery after an abort | at most 1,478 cycles (`top_ports_abort_flags_sweep`, an abort inside a 4-PRB job of 8 layers) | 2,000 | `make test` | `8d195ea` |
-| recovery after an abort that ends jobs whose start-of-job beats the block still held | idle 201 to 308 cycles after the abort write, with the write from 4 cycles before to 4 cycles after the transfer of the start-of-job beat | 2,000 | `make test` (`top_restart_*`) | `8d195ea` |
-| recovery after a bad descriptor | 26 cycles | 2,000 | `make test` | `8d195ea` |
-| recovery after a framing error or a buffer parity hit | at most 1,687 cycles added (state-buffer hit with the state buffer full and a 63-swap PRB in tdm_lll, `top_parity_full_buffer_slow`) | 2,000 | `make test` | `8d195ea` |
-| recovery after an unreadable or renamed state header | idle 1,029 to 1,032 cycles after the parity event, with fewer cycles than a clean job, and 1,665 for a repaired header of an erased PRB (the parity event reaches the log one cycle later than at `314c86a`, where the same idle cycle gave 1,671) | 2,000 | `make test` (`top_header_*`) | `8d195ea` |
-| recovery after a repaired state header, recomputed | idle 1,866 cycles after the parity event, 521 to 609 cycles added | 2,000 | `make test` (`top_header_mixed`, `top_header_copy_job`, `top_header_traffic_behind`) | `8d195ea` |
-| recovery after the channel stream skips a queued job of 8 to 24 PRBs | fewer cycles than the same jobs sent whole (2,484 to 6,978 fewer), and 713 cycles from an abort during the skip to idle | 2,000 | `make test` (`top_framing_ch_skipped_job*`, `top_framing_skipped_job_both`) | `8d195ea` |
-| recovery after parity hits on two consecutive state entries, counted together | 1,853 cycles added, and 2,369 with two long recomputes, missed | 2,000 | `make test` (`top_parity_two_entries`, `top_parity_two_entries_heavy`) | `8d195ea` |
-| line and branch coverage of the RTL | 98.4 % and 98.4 %, every cover point hit, every test but the listed one passing under Verilator (33 minutes of simulation with 2 large compiles at a time, beside other runs) | 90 % | `make coverage` | `8d195ea` |
-| mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved equivalent, none waived) | 30, at most 2 waived | `make mutants` | `8d195ea` |
-| formal proofs | 18 of 18 pass: 14 unbounded proofs, 2 bounded proofs and 2 cover runs. The two order proofs of the search stage run by induction since `597b81c` | every proof passes | `make formal` | `8d195ea` |
+| recovery after an abort | at most 1,478 cycles (`top_ports_abort_flags_sweep`, an abort inside a 4-PRB job of 8 layers) | 2,000 | `make test` | `7b71808` |
+| recovery after an abort that ends jobs whose start-of-job beats the block still held | idle 201 to 308 cycles after the abort write, with the write from 4 cycles before to 4 cycles after the transfer of the start-of-job beat | 2,000 | `make test` (`top_restart_*`) | `7b71808` |
+| recovery after a bad descriptor | 26 cycles | 2,000 | `make test` | `7b71808` |
+| recovery after a framing error or a buffer parity hit | at most 1,687 cycles added (state-buffer hit with the state buffer full and a 63-swap PRB in tdm_lll, `top_parity_full_buffer_slow`) | 2,000 | `make test` | `7b71808` |
+| recovery after an unreadable or renamed state header | idle 1,029 to 1,032 cycles after the parity event, with fewer cycles than a clean job, and 1,665 for a repaired header of an erased PRB (the parity event reaches the log one cycle later than at `314c86a`, where the same idle cycle gave 1,671), and 143 cycles from an abort written while the REs of a PRB whose header failed are held back (`top_header_res_held`) | 2,000 | `make test` (`top_header_*`) | `7b71808` |
+| recovery after a repaired state header, recomputed | idle 1,866 cycles after the parity event, 521 to 609 cycles added | 2,000 | `make test` (`top_header_mixed`, `top_header_copy_job`, `top_header_traffic_behind`) | `7b71808` |
+| recovery after the channel stream skips a queued job of 8 to 24 PRBs | fewer cycles than the same jobs sent whole (2,484 to 6,978 fewer), and 713 cycles from an abort during the skip to idle | 2,000 | `make test` (`top_framing_ch_skipped_job*`, `top_framing_skipped_job_both`) | `7b71808` |
+| recovery after parity hits on two consecutive state entries, counted together | 1,853 cycles added, and 2,369 with two long recomputes, missed | 2,000 | `make test` (`top_parity_two_entries`, `top_parity_two_entries_heavy`) | `7b71808` |
+| line and branch coverage of the RTL | 98.4 % and 98.4 %, every cover point hit, every test but the listed one passing under Verilator (28 minutes of simulation with 2 large compiles at a time) | 90 % | `make coverage` | `7b71808` |
+| mutants killed, proved equivalent or waived | 30 of 30 (29 killed, 1 proved equivalent, none waived) | 30, at most 2 waived | `make mutants` | `7b71808` |
+| formal proofs | 18 of 18 pass: 14 unbounded proofs, 2 bounded proofs and 2 cover runs. The two order proofs of the search stage run by induction since `597b81c` | every proof passes | `make formal` | `7b71808` |
 | clock at the ASAP7 slow corner, whole design before layout | missed: worst setup slack -252.8 ps by static timing (tdm_search, tdm_lll, tdm_llr and tdm_qr miss, tdm_ctl and tdm_ingest meet), met with 26.1 ps by the layout estimate of synthesis | 1.667 ns | `make synth` | `3ac6c31` |
 | layout of the 30 unit, sub-unit, lane, row and part instances at 600 MHz, WC and BC corners | every instance routed with 0 DRC violations and 0 unrouted nets, worst setup slack 22.2 ps and worst hold slack 11.8 ps (both `qr_column_tree`), every routed netlist proved equal to its RTL. 8 instances at `981ae34` (layout script of `9de89fd`). `qr_column_row`, `qr_column_tree`, `qr_load`, `qr_noise` and `qr_scale` from the RTL of `334c36e`, `llr_error` and `llr_sum` from that of `6497fc9`, `llr_metric` at `7eeb6b7`, `out` and `ctl` at `78aa59d`, `ingest` from the RTL of `aed348d`, `search_expand`, `search_centre`, `lll_sr_lane`, `lll_rot_lane`, `lll_sr` and `lll_rot` from that of `9537bb6`, `search_rotate` at `3eaca7a`, `llr_soft` at `79e3546`, `llr_bank` at `c6c9b87`, `search_select` at `16589d1` and `search_gather` at `46993a5` and again from the RTL of `8d195ea` with the same figures | no negative slack, 0, 0, proved | `make pnr-<unit>` for each instance, then `make pnr-report` | as listed |
 | synthesized unit netlists of `tdm_out`, `tdm_ctl`, `tdm_ingest`, `tdm_state_buf`: unit test, and reset from unknown values | pass: 9, 14, 2 and 5 cases, every control output known after reset | pass | `make pnr-gate-out`, `make pnr-gate-ctl`, `make pnr-gate-ingest`, and `make pnr-gate` for `tdm_state_buf` | `78aa59d`, the RTL of `aed348d` for `tdm_ingest`, and `981ae34` for `tdm_state_buf` |
